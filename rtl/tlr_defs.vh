@@ -3,6 +3,10 @@
 // Included inside a module body, after its parameter list. Every unit that
 // includes it declares the parameters SEQ_W and WINDOW.
 
+// Every unit includes the whole table and uses only part of it, so unused
+// parameters are expected here.
+/* verilator lint_off UNUSEDPARAM */
+
 // Beat and flit geometry
 localparam BEAT_W = 512;
 localparam BEAT_BYTES = 64;
@@ -113,3 +117,5 @@ localparam RETRY_TIMEOUT_W = 16;
 localparam INIT_TIMEOUT_W = 20;
 localparam [15:0] RETRY_TIMEOUT_RESET = 16'd512;
 localparam [19:0] INIT_TIMEOUT_RESET = 20'd4096;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# Build and run the replay buffer unit testbench on fixed seeds.
+set -euo pipefail
+
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+build="${BUILD_DIR:-/work/build/rbuf}"
+seeds="${SEEDS:-1 2 3}"
+cycles="${CYCLES:-20000}"
+
+sources=(
+  "$root/rtl/tlr_secded_enc.v"
+  "$root/rtl/tlr_secded_dec.v"
+  "$root/rtl/tlr_fifo.v"
+  "$root/rtl/tlr_sram_sp.v"
+  "$root/rtl/tlr_rbuf.v"
+  "$root/dv/models/fakeram7_256x256.v"
+  "$root/dv/models/fakeram7_256x32.v"
+  "$root/dv/checkers/tlr_fifo_sva.sv"
+  "$root/dv/checkers/tlr_rbuf_sva.sv"
+  "$here/tb_rbuf.sv"
+)
+
+status=0
+
+# Build and run each configuration
+for config in "8 64" "4 4"; do
+  read -r seq_w window <<<"$config"
+  name="seq${seq_w}_win${window}"
+  mdir="$build/$name"
+  echo "building $name in $mdir"
+  verilator --binary --timing --assert -j 2 \
+    -Wall \
+    -I"$root/rtl" --top-module tb_rbuf \
+    -GSEQ_W="$seq_w" -GWINDOW="$window" \
+    --Mdir "$mdir" -o Vtb_rbuf "${sources[@]}" >"$build/$name.build.log" 2>&1 || {
+    echo "FAIL build $name (see $build/$name.build.log)"
+    status=1
+    continue
+  }
+
+  for seed in $seeds; do
+    log="$build/$name.seed$seed.log"
+    echo "running $name seed $seed"
+    if ! "$mdir/Vtb_rbuf" +seed="$seed" +cycles="$cycles" >"$log" 2>&1; then
+      echo "FAIL $name seed $seed (simulator exited with an error, see $log)"
+      status=1
+    fi
+    grep -E '^(PASS|FAIL) | rewinds, |passed, .* failed' "$log" | sed "s/^/  /"
+    summary="$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1 || true)"
+    if [[ -z "$summary" ]]; then
+      echo "FAIL $name seed $seed (no summary line)"
+      status=1
+    elif [[ "$summary" != *" 0 failed" ]]; then
+      status=1
+    fi
+  done
+done
+
+if [[ $status -eq 0 ]]; then echo "rbuf unit tests passed"; else echo "rbuf unit tests failed"; fi
+exit $status
