@@ -515,7 +515,9 @@ access phase. Read data is the register value in the access phase. A write takes
 effect at the end of the access phase, with ``s_apb_pstrb`` selecting the bytes
 written. ``s_apb_pslverr`` is high in the access phase of a transfer to an
 unmapped or unaligned address, or a write to a read-only register. Such a write
-changes nothing, and such a read returns zero.
+changes nothing, and such a read returns zero. A write to ``FIRST_ERR`` or
+``FATAL_LOG`` never sets ``s_apb_pslverr``, and their bits other than bit 0 are
+ignored on write.
 
 .. list-table::
    :header-rows: 1
@@ -539,12 +541,13 @@ changes nothing, and such a read returns zero.
      - ``RETRY_TIMEOUT``
      - RW
      - 512
-     - Bits 15:0, retry timeout in cycles
+     - Bits 15:0, retry timeout in cycles. Software must not write 0.
    * - 0x00C
      - ``INIT_TIMEOUT``
      - RW
      - 4096
-     - Bits 19:0, non-fresh init exchange timeout in cycles
+     - Bits 19:0, non-fresh init exchange timeout in cycles. Software must not
+       write 0.
    * - 0x010
      - ``LINK_STATUS``
      - RO
@@ -629,6 +632,9 @@ changes nothing, and such a read returns zero.
      - As ``INJ_ECC_SINGLE`` with bits 0 and 1 inverted (uncorrectable). If both
        ECC bits are set, the double error is injected and both bits clear.
 
+A write with ``s_apb_pstrb[0]`` set loads all three injection bits, so writing 0
+cancels a pending injection.
+
 A word is 64 data bits and 8 Hsiao check bits. A stored beat is eight words, lane
 ``i`` holding beat bits ``64*i +: 64``.
 
@@ -662,7 +668,8 @@ A word is 64 data bits and 8 Hsiao check bits. A stored beat is eight words, lan
 
 ``INT_STATUS``, ``INT_ENABLE`` and ``INT_MASK`` have one bit per severity: bit 0
 low, bit 1 medium, bit 2 high. An event sets its severity's status bit when that
-bit of ``INT_ENABLE`` is set. ``irq`` is high while any status bit is set whose
+bit of ``INT_ENABLE`` is set. ``INT_ENABLE`` does not affect the counters or
+the logs, which count and capture every event. ``irq`` is high while any status bit is set whose
 mask bit is clear. The severities follow the router chapter of *Soft Errors in
 Modern Electronic Systems* (chapter 10): corrected events are low (corrected CRC,
 replay, ECC corrected), a retrain is medium, and fatal errors and uncorrectable
@@ -679,7 +686,7 @@ value to a counter, for example 0 to clear it.
      - Description
    * - 0
      - ``VALID``
-     - A first error is held. Write 1 to clear the log.
+     - A first error is held. Write 1 to clear the whole log to zero.
    * - 3:1
      - ``CLASS``
      - 0 corrected CRC, 1 replay, 2 ECC corrected, 3 ECC uncorrectable,
@@ -701,7 +708,7 @@ word's flit (ECC) or the acknowledge pointer (fatal).
      - Description
    * - 0
      - ``VALID``
-     - A fatal error is logged. Write 1 to clear the log.
+     - A fatal error is logged. Write 1 to clear the whole log to zero.
    * - 7:4
      - ``CAUSE``
      - Fatal cause code (see the table of errors)
