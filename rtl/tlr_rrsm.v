@@ -1,0 +1,131 @@
+// Remote retry machine
+
+module tlr_rrsm #(
+    parameter SEQ_W  = 8,
+    /* verilator lint_off UNUSEDPARAM */  // window depth matters only to the buffer
+    parameter WINDOW = 64
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire link_reset,
+
+    // Link state
+    input wire [2:0] link_state,
+
+    // Retry request and init rewind
+    input wire             rx_retry_req,
+    input wire [SEQ_W-1:0] rx_seq,
+    input wire             link_activate,
+    input wire [SEQ_W-1:0] activate_seq,
+
+    // Replay buffer pointers
+    input wire [SEQ_W-1:0] ack_ptr,
+    input wire [SEQ_W-1:0] wr_ptr,
+
+    // Flit boundary choice
+    input wire       tx_boundary,
+    input wire [2:0] tx_sel,
+
+    // Retry acknowledge request
+    output wire             rrsm_ack_req,
+    output wire [SEQ_W-1:0] rrsm_ack_seq,
+
+    // Rewind
+    output wire             rewind,
+    output wire [SEQ_W-1:0] rewind_seq,
+    output wire             rewind_pending,
+
+    // Errors and events
+    output wire             req_window_error,
+    output wire             init_window_error,
+    output wire             replay_event,
+    output wire [SEQ_W-1:0] replay_seq
+);
+
+  `include "tlr_defs.vh"
+
+  reg              ack_pending_reg;
+  reg  [SEQ_W-1:0] ack_seq_reg;
+  reg              rewind_pending_reg;
+  reg  [SEQ_W-1:0] rewind_seq_reg;
+  reg              req_check_reg;
+  reg              req_window_error_reg;
+  reg              init_window_error_reg;
+  reg              replay_event_reg;
+  reg  [SEQ_W-1:0] replay_seq_reg;
+
+  // Decode requests
+  wire             active = (link_state == LINK_ACTIVE);
+  wire             request = active && rx_retry_req;
+  wire             start = request || link_activate;
+  wire             ack_chosen = tx_boundary && (tx_sel == SRC_RETRY_ACK);
+
+  // Drive the arbiter straight from the verdict flop, bypassing the
+  // pending registers, so the request and the rewind reach it in the
+  // verdict cycle.
+  assign rrsm_ack_req = active && (ack_pending_reg || rx_retry_req);
+  assign rrsm_ack_seq = rx_retry_req ? rx_seq : ack_seq_reg;
+  assign rewind_pending = rewind_pending_reg || start;
+  assign rewind = active && tx_boundary && rewind_pending;
+  assign rewind_seq = request ? rx_seq : (link_activate ? activate_seq : rewind_seq_reg);
+
+  // Check a sequence number against the outstanding range
+  function outside_window;
+    input [SEQ_W-1:0] seq;
+    input [SEQ_W-1:0] low;
+    input [SEQ_W-1:0] high;
+    reg [SEQ_W-1:0] offset;
+    reg [SEQ_W-1:0] span;
+    begin
+      offset = seq - low;
+      span = high - low;
+      outside_window = (offset > span);
+    end
+  endfunction
+
+  // Check the request one cycle late, after the buffer has applied the
+  // acknowledge carried by the same flit. ack_seq_reg still holds X then.
+  wire req_outside = outside_window(ack_seq_reg, ack_ptr, wr_ptr);
+  wire init_outside = outside_window(activate_seq, ack_ptr, wr_ptr);
+
+  // Track requests, rewinds and checks
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      ack_pending_reg <= 1'b0;
+      rewind_pending_reg <= 1'b0;
+      req_check_reg <= 1'b0;
+      req_window_error_reg <= 1'b0;
+      init_window_error_reg <= 1'b0;
+      replay_event_reg <= 1'b0;
+    end else begin
+      ack_pending_reg <= rrsm_ack_req && !ack_chosen;
+      rewind_pending_reg <= rewind_pending && !rewind;
+      req_check_reg <= request;
+      req_window_error_reg <= req_check_reg && req_outside;
+      init_window_error_reg <= link_activate && init_outside;
+      replay_event_reg <= rewind;
+    end
+  end
+
+  // Hold the sequence numbers
+  always @(posedge clk) begin
+    if (request) begin
+      ack_seq_reg <= rx_seq;
+    end
+
+    if (start) begin
+      rewind_seq_reg <= rewind_seq;
+    end
+
+    if (rewind) begin
+      replay_seq_reg <= rewind_seq;
+    end
+  end
+
+  assign req_window_error = req_window_error_reg;
+  assign init_window_error = init_window_error_reg;
+  assign replay_event = replay_event_reg;
+  assign replay_seq = replay_seq_reg;
+
+endmodule
