@@ -1,0 +1,46 @@
+# Turangi-LLR build targets
+
+SHELL := /bin/bash
+BUILD_DIR ?= build
+FLOW_HOME ?= /opt/orfs/flow
+RTL_FILES := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/tlr.f)
+MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v
+MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x256.lib \
+              $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x32.lib
+
+.PHONY: all lint lint-verilator lint-slang elab test model synth mutants clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+# Lint the released build and the reduced proof build
+lint-verilator:
+	@echo "lint: verilator -Wall, SEQ_W=8 WINDOW=64"
+	verilator --lint-only -Wall -Irtl --top-module tlr_top $(RTL_FILES) $(MACRO_MODELS)
+	@echo "lint: verilator -Wall, SEQ_W=4 WINDOW=4"
+	verilator --lint-only -Wall -Irtl --top-module tlr_top -GSEQ_W=4 -GWINDOW=4 $(RTL_FILES) $(MACRO_MODELS)
+
+lint-slang:
+	@echo "lint: slang"
+	slang --top tlr_top -Irtl $(RTL_FILES) $(MACRO_MODELS)
+	slang --top tlr_top -Irtl -GSEQ_W=4 -GWINDOW=4 $(RTL_FILES) $(MACRO_MODELS)
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	bash scripts/elab.sh $(BUILD_DIR)/elab
+
+test:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/tb bash scripts/run_tests.sh
+
+model:
+	MODEL_BUILD_DIR=$(abspath $(BUILD_DIR))/model bash model/run.sh
+
+synth:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/synth bash scripts/synth.sh
+
+mutants:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/mutants bash scripts/mutants.sh
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,489 @@
+// Link end reference model
+
+module tlr_ref_end #(
+    parameter string NAME = "ref",
+    parameter int WINDOW = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Packer
+    input wire [511:0] s_tx_data,
+    input wire         s_tx_sof,
+    input wire         s_tx_valid,
+    input wire         s_tx_ready,
+
+    // PHY transmit
+    input wire [511:0] m_phy_tx_data,
+    input wire         m_phy_tx_sof,
+    input wire         m_phy_tx_valid,
+    input wire         m_phy_tx_ready,
+
+    // PHY receive
+    input wire [511:0] s_phy_rx_data,
+    input wire         s_phy_rx_sof,
+    input wire         s_phy_rx_valid,
+
+    // Unpacker
+    input wire [511:0] m_rx_data,
+    input wire         m_rx_sof,
+    input wire         m_rx_valid,
+
+    // PHY status
+    input wire phy_link_up,
+    input wire phy_retrain_req,
+
+    // Register writes
+    input wire        s_apb_psel,
+    input wire        s_apb_penable,
+    input wire        s_apb_pwrite,
+    input wire [11:0] s_apb_paddr,
+    input wire [31:0] s_apb_pwdata,
+    input wire [ 3:0] s_apb_pstrb,
+    input wire        s_apb_pready,
+
+    input wire peer_active,
+
+    // Accepted beats, for the scoreboard
+    output reg         accept_valid,
+    output reg         accept_first,
+    output reg [  1:0] accept_index,
+    output reg [  7:0] accept_seq,
+    output reg [511:0] accept_data,
+    output reg         clear,
+
+    output reg       active,
+    output reg [7:0] wr_ptr,
+    output reg [7:0] ack_seen
+);
+
+  import "DPI-C" function int tlr_crc32(
+    input bit [2047:0] flit,
+    input int bytes
+  );
+
+  localparam int TYPE_PROTOCOL = 1;
+  localparam int TYPE_IDLE = 2;
+  localparam int TYPE_RETRY_REQ = 3;
+  localparam int TYPE_RETRY_ACK = 4;
+  localparam int TYPE_INIT = 5;
+
+  // An idle header can be stamped before the flit accepted next to it is
+  // counted, so its seq may trail the model's next number by this many.
+  localparam int STAMP_SLACK = 2;
+
+  int errors = 0;
+  string first_error = "";
+
+  // Transmit side
+  bit [2047:0] stored[256];
+  bit tx_expect_sof = 1'b1;
+  int tx_beat = 0;
+  bit [7:0] tx_seq = '0;
+  longint accepted_total = 0;
+  int accepted_since_clear = 0;
+  int unmarked_dropped = 0;
+  int outstanding_max = 0;
+  int ack_wraps = 0;
+  int full_window_wraps = 0;
+  bit window_stalled = 1'b0;
+  longint window_stall_cycles = 0;
+
+  // Flits on m_phy_tx
+  bit [2047:0] sent_flit;
+  int sent_beat = 0;
+  bit sent_in_flit = 1'b0;
+  int sent_type = 0;
+  bit [7:0] sent_seq = '0;
+  bit [7:0] first_unsent = '0;
+  int type_count[8];
+  bit allow_zero_lanes = 1'b0;
+  int zero_lanes = 0;
+  bit sent_zeroed = 1'b0;
+  longint new_sent = 0;
+  longint replayed = 0;
+
+  // Receive side
+  bit [2047:0] rx_flit;
+  int rx_beat = 0;
+  bit rx_in_flit = 1'b0;
+  bit [7:0] rx_expected = '0;
+  bit delivered_any = 1'b0;
+  longint delivered_total = 0;
+  int deliver_beat = 0;
+  longint good_received = 0;
+  longint bad_received = 0;
+
+  // Measurements
+  longint cycle = 0;
+  longint stall_total = 0;
+  longint accept_cycle[256];
+  longint accept_stall[256];
+  longint rx_last_cycle[256];
+  bit measure_latency = 1'b1;
+  bit measure_fill = 1'b0;
+  int tx_latency_max = -1;
+  int rx_latency_max = -1;
+  longint fill_slots = 0;
+  longint valid_gaps = 0;
+  longint fill_protocol = 0;
+
+  // Previous cycle
+  bit prev_rst_n = 1'b1;
+  bit prev_valid = 1'b0;
+  bit prev_ready = 1'b0;
+  bit prev_sof = 1'b0;
+  bit [511:0] prev_data;
+  bit link_reset_due = 1'b0;
+
+  initial begin
+    accept_valid = 1'b0;
+    clear = 1'b0;
+    active = 1'b0;
+    wr_ptr = '0;
+    ack_seen = 8'hff;
+    for (int i = 0; i < 8; i++) type_count[i] = 0;
+  end
+
+  function automatic void fail(string message);
+    $display("[cycle %0d] ERROR %s: %s", cycle, NAME, message);
+    if (errors == 0) first_error = {NAME, ": ", message};
+    errors++;
+  endfunction
+
+  function automatic int outstanding();
+    return int'(8'(wr_ptr - ack_seen - 8'd1));
+  endfunction
+
+  function automatic real fill();
+    return fill_slots == 0 ? 0.0 : 100.0 * real'(fill_protocol) / real'(fill_slots);
+  endfunction
+
+  // Return the link state to its reset values
+  function automatic void clear_state();
+    tx_expect_sof = 1'b1;
+    tx_beat = 0;
+    wr_ptr = '0;
+    ack_seen = 8'hff;
+    accepted_since_clear = 0;
+    first_unsent = '0;
+    sent_in_flit = 1'b0;
+    rx_in_flit = 1'b0;
+    rx_expected = '0;
+    delivered_any = 1'b0;
+    deliver_beat = 0;
+    active = 1'b0;
+  endfunction
+
+  // Check the FATAL_LOG pointers against the model
+  function automatic bit fatal_log_ok(int ack_ptr, int log_wr_ptr, output string why);
+    int span;
+    span = int'(8'(log_wr_ptr - ack_ptr));
+    why  = "";
+    if (log_wr_ptr[7:0] != wr_ptr) why = $sformatf("WR_PTR %0d, model %0d", log_wr_ptr, wr_ptr);
+    else if (span > WINDOW)
+      why = $sformatf("ACK_PTR %0d WR_PTR %0d span %0d", ack_ptr, log_wr_ptr, span);
+    else if (int'(8'(ack_seen + 8'd1 - ack_ptr[7:0])) > span)
+      why = $sformatf(
+          "ACK_PTR %0d is past every acknowledge received (last %0d)", ack_ptr, ack_seen
+      );
+    return why == "";
+  endfunction
+
+  // Take beats from the packer
+  function automatic void take_tx_beat();
+    if (!(s_tx_valid && s_tx_ready)) return;
+    if (tx_expect_sof) begin
+      if (!s_tx_sof) begin
+        unmarked_dropped++;
+        return;
+      end
+      if (outstanding() >= WINDOW)
+        fail($sformatf(
+             "flit accepted with %0d unacknowledged (wr_ptr %0d, last ack %0d)",
+             outstanding(),
+             wr_ptr,
+             ack_seen
+             ));
+      tx_seq = wr_ptr;
+      wr_ptr = wr_ptr + 1;
+      accepted_total++;
+      accepted_since_clear++;
+      if (outstanding() > outstanding_max) outstanding_max = outstanding();
+      accept_cycle[tx_seq] = cycle;
+      accept_stall[tx_seq] = stall_total;
+      tx_expect_sof = 1'b0;
+      tx_beat = 0;
+    end else if (s_tx_sof) begin
+      fail("packer start mark inside a flit");
+    end
+    stored[tx_seq][512*tx_beat+:512] = s_tx_data;
+    accept_valid <= 1'b1;
+    accept_first <= tx_beat == 0;
+    accept_index <= 2'(tx_beat);
+    accept_seq   <= tx_seq;
+    accept_data  <= s_tx_data;
+    if (tx_beat == 3) tx_expect_sof = 1'b1;
+    else tx_beat++;
+  endfunction
+
+  // Check the header of a flit leaving on m_phy_tx
+  function automatic void check_header(bit [31:0] header);
+    int type_code;
+    bit [7:0] seq;
+    bit [7:0] ack;
+    int back;
+    type_code = header[3:0];
+    seq = header[11:4];
+    ack = header[19:12];
+
+    if (header[31:23] != 0) fail($sformatf("reserved header bits set: %08h", header));
+    if (type_code < TYPE_PROTOCOL || type_code > TYPE_INIT)
+      fail($sformatf("reserved type %0d sent", type_code));
+    if (type_code != TYPE_INIT && header[22:21] != 0)
+      fail($sformatf("fresh or phase set in a type %0d flit", type_code));
+    if (header[20]) begin
+      if (!delivered_any) fail($sformatf("ack_valid set with nothing delivered (ack %0d)", ack));
+      else if (int'(8'(rx_expected - 8'd1 - ack)) >= WINDOW)
+        fail($sformatf(
+             "ack %0d acknowledges past the last delivered flit %0d", ack, 8'(rx_expected - 8'd1)));
+    end
+    type_count[type_code[2:0]]++;
+
+    case (type_code)
+      TYPE_PROTOCOL: begin
+        back = int'(8'(wr_ptr - 8'd1 - seq));
+        if (back >= WINDOW || back >= accepted_since_clear)
+          fail($sformatf(
+               "protocol flit seq %0d outside the outstanding range (wr_ptr %0d)", seq, wr_ptr));
+        if (seq == first_unsent) begin
+          first_unsent = first_unsent + 1;
+          new_sent++;
+        end else if (int'(8'(seq - first_unsent)) < WINDOW) begin
+          fail($sformatf("protocol flit seq %0d sent ahead of unsent seq %0d", seq, first_unsent));
+        end else begin
+          replayed++;
+        end
+      end
+      TYPE_IDLE: begin
+        if (int'(8'(wr_ptr - seq)) > STAMP_SLACK)
+          fail($sformatf("idle flit seq %0d, next to assign %0d", seq, wr_ptr));
+      end
+      TYPE_RETRY_REQ: begin
+        if (int'(8'(rx_expected - seq)) > 1)
+          fail($sformatf("retry request for %0d, expected receive number %0d", seq, rx_expected));
+        if (header[20] && ack != 8'(seq - 8'd1))
+          fail($sformatf("retry request for %0d carries ack %0d", seq, ack));
+      end
+      TYPE_RETRY_ACK: begin
+        if (int'(8'(wr_ptr - seq)) > WINDOW)
+          fail($sformatf("retry acknowledge for %0d outside the window (wr_ptr %0d)", seq, wr_ptr));
+      end
+      default: begin
+        if (int'(8'(rx_expected - seq)) > 1)
+          fail($sformatf("init flit seq %0d, expected receive number %0d", seq, rx_expected));
+      end
+    endcase
+  endfunction
+
+  // Measure the transmit latency of a first transmission
+  function automatic void measure_tx(bit [7:0] seq);
+    int latency;
+    latency = int'(cycle - accept_cycle[seq] - (stall_total - accept_stall[seq]));
+    if (measure_latency && latency > tx_latency_max) tx_latency_max = latency;
+  endfunction
+
+  // Follow flits on m_phy_tx
+  function automatic void watch_phy_tx();
+    bit presented;
+    bit taken;
+    bit [31:0] header;
+
+    if (prev_valid && !prev_ready && m_phy_tx_valid &&
+        (m_phy_tx_data != prev_data || m_phy_tx_sof != prev_sof))
+      fail("m_phy_tx beat changed while held");
+    presented = m_phy_tx_valid && !(prev_valid && !prev_ready);
+    if (presented && m_phy_tx_sof && m_phy_tx_data[3:0] == TYPE_PROTOCOL &&
+        m_phy_tx_data[11:4] == first_unsent)
+      measure_tx(m_phy_tx_data[11:4]);
+
+    taken = m_phy_tx_valid && m_phy_tx_ready;
+    if (!taken) return;
+    if (m_phy_tx_sof) begin
+      header = m_phy_tx_data[31:0];
+      sent_type = header[3:0];
+      sent_seq = header[11:4];
+      sent_in_flit = 1'b1;
+      sent_beat = 0;
+
+      // An uncorrectable word can zero the header lane, so such a flit is only counted
+      sent_zeroed = allow_zero_lanes && header[3:0] == 0;
+      if (sent_zeroed) zero_lanes++;
+      else check_header(header);
+      if (sent_type == TYPE_INIT) active = 1'b0;
+      else if (sent_type >= TYPE_PROTOCOL && sent_type < TYPE_INIT) active = 1'b1;
+      if (measure_fill && active && peer_active) begin
+        fill_slots++;
+        if (sent_type == TYPE_PROTOCOL) fill_protocol++;
+      end
+    end else if (!sent_in_flit) begin
+      fail("m_phy_tx beat without a start mark where a flit must begin");
+      return;
+    end
+    check_payload(m_phy_tx_data, sent_beat);
+    if (sent_beat == 3) sent_in_flit = 1'b0;
+    else sent_beat++;
+  endfunction
+
+  // Check payload bytes 4 to 251 of a beat on m_phy_tx
+  function automatic void check_payload(bit [511:0] data, int beat);
+    bit [511:0] expected;
+    bit [511:0] mask;
+    bit [511:0] differ;
+    if (sent_zeroed) return;
+    mask = '1;
+    if (beat == 0) mask[31:0] = '0;
+    if (beat == 3) mask[511:480] = '0;
+    expected = sent_type == TYPE_PROTOCOL ? stored[sent_seq][512*beat+:512] : '0;
+    differ   = (data ^ expected) & mask;
+
+    // Accept a replayed lane sent as zeros after an uncorrectable upset
+    if (allow_zero_lanes && sent_type == TYPE_PROTOCOL) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        if (data[64*lane+:64] == 0 && differ[64*lane+:64] != 0) begin
+          differ[64*lane+:64] = '0;
+          zero_lanes++;
+        end
+      end
+    end
+    if (differ != 0)
+      fail($sformatf(
+           "type %0d flit seq %0d beat %0d payload differs from %s",
+           sent_type,
+           sent_seq,
+           beat,
+           sent_type == TYPE_PROTOCOL ? "the accepted flit" : "zero"
+           ));
+  endfunction
+
+  // Apply an acknowledge heard from the peer
+  function automatic void hear_ack(bit [7:0] ack);
+    int advance;
+    int held;
+    advance = int'(8'(ack - ack_seen));
+    held = outstanding();
+    if (advance == 0 || advance > held) return;
+    if (ack < ack_seen) begin
+      ack_wraps++;
+      if (held >= WINDOW - 4) full_window_wraps++;
+    end
+    ack_seen = ack;
+  endfunction
+
+  // Follow flits on s_phy_rx
+  function automatic void watch_phy_rx();
+    bit [31:0] expected_crc;
+    int type_code;
+    if (!s_phy_rx_valid) return;
+    if (s_phy_rx_sof) begin
+      rx_flit[511:0] = s_phy_rx_data;
+      rx_in_flit = 1'b1;
+      rx_beat = 1;
+      return;
+    end
+    if (!rx_in_flit) return;
+    rx_flit[512*rx_beat+:512] = s_phy_rx_data;
+    if (rx_beat < 3) begin
+      rx_beat++;
+      return;
+    end
+    rx_in_flit = 1'b0;
+    expected_crc = tlr_crc32(rx_flit, 252);
+    type_code = rx_flit[3:0];
+    if (expected_crc != rx_flit[2047-:32] || type_code < TYPE_PROTOCOL ||
+        type_code > TYPE_INIT) begin
+      bad_received++;
+      return;
+    end
+    good_received++;
+    if (type_code != TYPE_INIT && rx_flit[20]) hear_ack(rx_flit[19:12]);
+    if (type_code == TYPE_PROTOCOL) rx_last_cycle[rx_flit[11:4]] = cycle;
+  endfunction
+
+  // Check deliveries on m_rx
+  function automatic void watch_m_rx();
+    bit [7:0] seq;
+    int latency;
+    if (deliver_beat > 0) begin
+      if (!m_rx_valid || m_rx_sof) begin
+        fail($sformatf(
+             "m_rx beat %0d of a flit %s",
+             deliver_beat,
+             m_rx_valid ? "carries a start mark" : "missing"
+             ));
+        deliver_beat = 0;
+      end else begin
+        deliver_beat = deliver_beat == 3 ? 0 : deliver_beat + 1;
+        return;
+      end
+    end
+    if (!m_rx_valid) return;
+    if (!m_rx_sof) begin
+      fail("m_rx beat without a start mark");
+      return;
+    end
+    seq = m_rx_data[11:4];
+    if (m_rx_data[3:0] != TYPE_PROTOCOL) fail($sformatf("type %0d flit delivered", m_rx_data[3:0]));
+    if (seq != rx_expected)
+      fail($sformatf("delivered seq %0d, expected receive number %0d", seq, rx_expected));
+    latency = int'(cycle - rx_last_cycle[seq]);
+    if (measure_latency && latency > rx_latency_max) rx_latency_max = latency;
+    rx_expected   = seq + 8'd1;
+    delivered_any = 1'b1;
+    delivered_total++;
+    deliver_beat = 1;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    accept_valid <= 1'b0;
+    clear <= 1'b0;
+
+    if (!rst_n) begin
+      if (!prev_rst_n && (s_tx_ready || m_phy_tx_valid || m_rx_valid || phy_retrain_req))
+        fail("an output named by the reset rule is high in reset");
+      clear_state();
+      clear <= 1'b1;
+      link_reset_due = 1'b0;
+    end else if (link_reset_due) begin
+      if (s_tx_ready || m_phy_tx_valid || m_rx_valid)
+        fail("s_tx_ready or a valid output is high during the link reset");
+      link_reset_due = 1'b0;
+    end else begin
+      watch_m_rx();
+      take_tx_beat();
+      watch_phy_tx();
+      watch_phy_rx();
+      if (!phy_link_up || phy_retrain_req) active = 1'b0;
+      if (m_phy_tx_valid && !m_phy_tx_ready) stall_total++;
+      if (active && !m_phy_tx_valid) valid_gaps++;
+      window_stalled = s_tx_valid && !s_tx_ready && outstanding() >= WINDOW;
+      if (window_stalled) window_stall_cycles++;
+
+      // Clear the link state in the cycle after a CTRL.LINK_RESET write
+      if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+          s_apb_paddr == 12'h004 && s_apb_pstrb[0] && s_apb_pwdata[0]) begin
+        clear_state();
+        clear <= 1'b1;
+        link_reset_due = 1'b1;
+      end
+    end
+
+    prev_rst_n = rst_n;
+    prev_valid = m_phy_tx_valid && rst_n;
+    prev_ready = m_phy_tx_ready;
+    prev_sof   = m_phy_tx_sof;
+    prev_data  = m_phy_tx_data;
+  end
+
+endmodule

@@ -1,0 +1,201 @@
+// One-way link channel
+
+module tlr_tb_channel #(
+    parameter string NAME = "channel",
+    parameter int MAX_DELAY = 1024
+) (
+    input wire clk,
+    input wire flush,
+
+    // Beats taken by the PHY
+    input wire [511:0] in_data,
+    input wire         in_sof,
+    input wire         in_valid,
+
+    // Beats at the receiver
+    output reg [511:0] out_data,
+    output reg         out_sof,
+    output reg         out_valid,
+
+    // Last beat of a damaged protocol flit, whether or not it arrives
+    output reg       bad_copy,
+    output reg [7:0] bad_copy_seq
+);
+
+  int delay = 64;
+  int error_ppm = 0;
+  int burst_ppm = 0;
+  int drop_ppm = 0;
+  bit quiet = 1'b0;
+
+  int errors = 0;
+  string first_error = "";
+  int corrupted = 0;
+  int dropped = 0;
+  int flits = 0;
+
+  // Directed damage requests
+  int corrupt_type = -1;
+  int corrupt_count = 0;
+  int drop_type = -1;
+  int drop_count = 0;
+  int corrupt_seq_value = -1;
+
+  // Delay line
+  bit [511:0] line_data[MAX_DELAY];
+  bit line_sof[MAX_DELAY];
+  bit line_valid[MAX_DELAY];
+  bit line_bad[MAX_DELAY];
+  bit [7:0] line_seq[MAX_DELAY];
+  int head = 0;
+
+  // Damage state of the flit being taken
+  int beat = 0;
+  bit flit_protocol = 1'b0;
+  bit [7:0] flit_seq = '0;
+  bit flit_drop = 1'b0;
+  bit flit_damaged = 1'b0;
+  int flip_beat = -1;
+  int burst_left = 0;
+
+  initial begin
+    if ($value$plusargs("CHANNEL_DELAY=%d", delay)) $display("%s: delay %0d cycles", NAME, delay);
+    void'($value$plusargs("ERROR_PPM=%d", error_ppm));
+    void'($value$plusargs("BURST_PPM=%d", burst_ppm));
+    void'($value$plusargs("DROP_PPM=%d", drop_ppm));
+    if (delay < 2 || delay >= MAX_DELAY - 2) begin
+      errors++;
+      first_error = $sformatf("%s: delay %0d outside 2 to %0d", NAME, delay, MAX_DELAY - 3);
+      delay = 64;
+    end
+    for (int i = 0; i < MAX_DELAY; i++) begin
+      line_valid[i] = 1'b0;
+      line_bad[i]   = 1'b0;
+    end
+    out_valid = 1'b0;
+    out_sof = 1'b0;
+    out_data = '0;
+    bad_copy = 1'b0;
+    bad_copy_seq = '0;
+  end
+
+  // Directed damage
+  task automatic corrupt_next(input int type_code, input int count);
+    corrupt_type  = type_code;
+    corrupt_count = count;
+  endtask
+
+  task automatic drop_next(input int type_code, input int count);
+    drop_type  = type_code;
+    drop_count = count;
+  endtask
+
+  task automatic corrupt_seq(input int seq);
+    corrupt_seq_value = seq;
+  endtask
+
+  function automatic bit chance(int ppm);
+    return !quiet && ppm > 0 && $urandom_range(999_999) < ppm;
+  endfunction
+
+  function automatic bit [511:0] flip_one(bit [511:0] value);
+    int bit_index;
+    bit_index = $urandom_range(511);
+    value[bit_index] = ~value[bit_index];
+    return value;
+  endfunction
+
+  // Decide the fate of a flit at its first beat
+  function automatic void choose_damage(bit [511:0] first_beat);
+    int type_code;
+    bit corrupt;
+    type_code = first_beat[3:0];
+    flit_protocol = type_code == 1;
+    flit_seq = first_beat[11:4];
+    flit_drop = 1'b0;
+    flit_damaged = 1'b0;
+    corrupt = 1'b0;
+    flits++;
+
+    if (drop_count > 0 && (drop_type < 0 || drop_type == type_code)) begin
+      drop_count--;
+      flit_drop = 1'b1;
+    end else if (chance(drop_ppm)) begin
+      flit_drop = 1'b1;
+    end
+
+    if (corrupt_seq_value >= 0 && flit_protocol && flit_seq == corrupt_seq_value[7:0]) begin
+      corrupt_seq_value = -1;
+      corrupt = 1'b1;
+    end else if (corrupt_count > 0 && (corrupt_type < 0 || corrupt_type == type_code)) begin
+      corrupt_count--;
+      corrupt = 1'b1;
+    end else if (chance(error_ppm)) begin
+      corrupt = 1'b1;
+    end
+    flip_beat = corrupt ? $urandom_range(3) : -1;
+
+    if (burst_left == 0 && chance(burst_ppm)) burst_left = $urandom_range(8, 2);
+
+    if (flit_drop) begin
+      dropped++;
+      flit_damaged = 1'b1;
+    end else if (corrupt) begin
+      corrupted++;
+      flit_damaged = 1'b1;
+    end
+  endfunction
+
+  // Take, damage and delay beats
+  // A beat taken in cycle c is sampled by the receiver in cycle c + delay.
+  always @(posedge clk) begin
+    int tail;
+    bit [511:0] data;
+    bit keep;
+    bit mark;
+
+    tail = (head + MAX_DELAY - delay + 2) % MAX_DELAY;
+    if (flush) begin
+      for (int i = 0; i < MAX_DELAY; i++) begin
+        line_valid[i] = 1'b0;
+        line_bad[i]   = 1'b0;
+      end
+      beat = 0;
+      burst_left = 0;
+    end
+
+    out_data <= line_data[tail];
+    out_sof <= line_sof[tail] && line_valid[tail];
+    out_valid <= line_valid[tail];
+    bad_copy <= line_bad[tail];
+    bad_copy_seq <= line_seq[tail];
+
+    data = in_data;
+    keep = in_valid && !flush;
+    mark = 1'b0;
+    if (keep) begin
+      if (in_sof || beat >= 4) begin
+        beat = 0;
+        choose_damage(in_data);
+      end
+      if (flit_drop) keep = 1'b0;
+      if (beat == flip_beat) data = flip_one(data);
+      if (burst_left > 0) begin
+        data = flip_one(data);
+        burst_left--;
+        if (!flit_damaged) corrupted++;
+        flit_damaged = 1'b1;
+      end
+      mark = beat == 3 && flit_damaged && flit_protocol;
+      beat++;
+    end
+
+    head = (head + 1) % MAX_DELAY;
+    line_data[head] = data;
+    line_sof[head] = in_sof;
+    line_valid[head] = keep;
+    line_bad[head] = mark;
+    line_seq[head] = flit_seq;
+  end
+
+endmodule

@@ -1,0 +1,134 @@
+// PHY model
+
+module tlr_tb_phy (
+    input wire clk,
+
+    input  wire retrain_req_a,
+    input  wire retrain_req_b,
+    output reg  link_up_a,
+    output reg  link_up_b,
+    output reg  retrain_done_a,
+    output reg  retrain_done_b,
+    output reg  tx_ready_a,
+    output reg  tx_ready_b,
+
+    // Discard beats in flight
+    output reg flush_ab,
+    output reg flush_ba
+);
+
+  localparam int STALL_PATTERN = 0;
+  localparam int STALL_RANDOM = 1;
+  localparam int STALL_NONE = 2;
+
+  int retrain_cycles = 200;
+  int stall_mode = STALL_PATTERN;
+  bit link_enable = 1'b1;
+
+  int errors = 0;
+  string first_error = "";
+  int retrains_a = 0;
+  int retrains_b = 0;
+  int drops = 0;
+
+  int phase_a;
+  int phase_b;
+  longint cycle = 0;
+  int drop_left = 0;
+  int retrain_left_a = 0;
+  int retrain_left_b = 0;
+  bit armed_a = 1'b1;
+  bit armed_b = 1'b1;
+
+  initial begin
+    string mode;
+    void'($value$plusargs("RETRAIN_CYCLES=%d", retrain_cycles));
+    if ($value$plusargs("PHY_STALL=%s", mode)) begin
+      case (mode)
+        "pattern": stall_mode = STALL_PATTERN;
+        "random":  stall_mode = STALL_RANDOM;
+        "none":    stall_mode = STALL_NONE;
+        default: begin
+          errors++;
+          first_error = {"phy: unknown PHY_STALL mode ", mode};
+        end
+      endcase
+    end
+    phase_a = $urandom_range(15);
+    phase_b = $urandom_range(15);
+    $display("phy: stall mode %0d, phases %0d and %0d", stall_mode, phase_a, phase_b);
+    link_up_a = 1'b0;
+    link_up_b = 1'b0;
+    retrain_done_a = 1'b0;
+    retrain_done_b = 1'b0;
+    tx_ready_a = 1'b0;
+    tx_ready_b = 1'b0;
+    flush_ab = 1'b1;
+    flush_ba = 1'b1;
+  end
+
+  // Drop the link at both ends
+  task automatic link_drop(input int cycles);
+    drop_left = cycles;
+    drops++;
+  endtask
+
+  function automatic bit ready_slot(int phase);
+    case (stall_mode)
+      STALL_RANDOM: return $urandom_range(15) != 0;
+      STALL_NONE:   return 1'b1;
+      default:      return ((cycle + phase) % 16) != 0;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    bit down;
+    bit done_a;
+    bit done_b;
+
+    cycle++;
+    done_a = 1'b0;
+    done_b = 1'b0;
+
+    // Run retrains
+    if (!retrain_req_a) armed_a = 1'b1;
+    if (!retrain_req_b) armed_b = 1'b1;
+    if (retrain_req_a && armed_a && retrain_left_a == 0) begin
+      retrain_left_a = retrain_cycles;
+      retrains_a++;
+    end
+    if (retrain_req_b && armed_b && retrain_left_b == 0) begin
+      retrain_left_b = retrain_cycles;
+      retrains_b++;
+    end
+    if (retrain_left_a > 0) begin
+      retrain_left_a--;
+      if (retrain_left_a == 0) begin
+        done_a  = 1'b1;
+        armed_a = 1'b0;
+      end
+    end
+    if (retrain_left_b > 0) begin
+      retrain_left_b--;
+      if (retrain_left_b == 0) begin
+        done_b  = 1'b1;
+        armed_b = 1'b0;
+      end
+    end
+
+    // Drive link status
+    if (drop_left > 0) drop_left--;
+    down = drop_left > 0 || !link_enable;
+    link_up_a <= !down && !(retrain_left_b > 0 && retrain_left_a == 0);
+    link_up_b <= !down && !(retrain_left_a > 0 && retrain_left_b == 0);
+    retrain_done_a <= done_a;
+    retrain_done_b <= done_b;
+    flush_ab <= down || retrain_left_a > 0 || retrain_left_b > 0;
+    flush_ba <= down || retrain_left_a > 0 || retrain_left_b > 0;
+
+    // Take beats 15 cycles in 16
+    tx_ready_a <= ready_slot(phase_a);
+    tx_ready_b <= ready_slot(phase_b);
+  end
+
+endmodule
