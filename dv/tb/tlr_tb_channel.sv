@@ -40,6 +40,9 @@ module tlr_tb_channel #(
   int drop_type = -1;
   int drop_count = 0;
   int corrupt_seq_value = -1;
+  int cut_seq_value = -1;
+  int cut_beat = 1;
+  int cuts = 0;
 
   // Delay line
   bit [511:0] line_data[MAX_DELAY];
@@ -56,6 +59,7 @@ module tlr_tb_channel #(
   bit flit_drop = 1'b0;
   bit flit_damaged = 1'b0;
   int flip_beat = -1;
+  int mark_beat = -1;
   int burst_left = 0;
 
   initial begin
@@ -92,6 +96,12 @@ module tlr_tb_channel #(
 
   task automatic corrupt_seq(input int seq);
     corrupt_seq_value = seq;
+  endtask
+
+  // Move the start mark of one protocol flit: beat 0 loses it, or beat 1 to 3 gains one
+  task automatic cut_seq(input int seq, input int at_beat);
+    cut_seq_value = seq;
+    cut_beat = at_beat;
   endtask
 
   function automatic bit chance(int ppm);
@@ -135,6 +145,14 @@ module tlr_tb_channel #(
     end
     flip_beat = corrupt ? $urandom_range(3) : -1;
 
+    mark_beat = -1;
+    if (cut_seq_value >= 0 && flit_protocol && flit_seq == cut_seq_value[7:0]) begin
+      cut_seq_value = -1;
+      mark_beat = cut_beat;
+      cuts++;
+      corrupt = 1'b1;
+    end
+
     if (burst_left == 0 && chance(burst_ppm)) burst_left = $urandom_range(8, 2);
 
     if (flit_drop) begin
@@ -153,6 +171,7 @@ module tlr_tb_channel #(
     bit [511:0] data;
     bit keep;
     bit mark;
+    bit start;
 
     tail = (head + MAX_DELAY - delay + 2) % MAX_DELAY;
     if (flush) begin
@@ -173,6 +192,7 @@ module tlr_tb_channel #(
     data = in_data;
     keep = in_valid && !flush;
     mark = 1'b0;
+    start = in_sof;
     if (keep) begin
       if (in_sof || beat >= 4) begin
         beat = 0;
@@ -180,6 +200,7 @@ module tlr_tb_channel #(
       end
       if (flit_drop) keep = 1'b0;
       if (beat == flip_beat) data = flip_one(data);
+      if (beat == mark_beat) start = beat != 0;
       if (burst_left > 0) begin
         data = flip_one(data);
         burst_left--;
@@ -192,7 +213,7 @@ module tlr_tb_channel #(
 
     head = (head + 1) % MAX_DELAY;
     line_data[head] = data;
-    line_sof[head] = in_sof;
+    line_sof[head] = start;
     line_valid[head] = keep;
     line_bad[head] = mark;
     line_seq[head] = flit_seq;

@@ -1,0 +1,1069 @@
+// Error and retry tests
+
+// Each test runs in its own initial process. Verilator inlines tasks into their caller, and
+// one dispatch process calling every test becomes a C++ coroutine too large to compile.
+
+// Register offsets and codes used by the error, register and reset tests
+localparam logic [11:0] ADDR_ID = 12'h000;
+localparam logic [11:0] ADDR_CTRL = 12'h004;
+localparam logic [11:0] ADDR_RETRY_TIMEOUT = 12'h008;
+localparam logic [11:0] ADDR_INIT_TIMEOUT = 12'h00C;
+localparam logic [11:0] ADDR_LINK_STATUS = 12'h010;
+localparam logic [11:0] ADDR_INT_STATUS = 12'h014;
+localparam logic [11:0] ADDR_INT_ENABLE = 12'h018;
+localparam logic [11:0] ADDR_INT_MASK = 12'h01C;
+localparam logic [11:0] ADDR_CNT_CRC = 12'h020;
+localparam logic [11:0] ADDR_CNT_REPLAY = 12'h024;
+localparam logic [11:0] ADDR_CNT_ECC_CORR = 12'h028;
+localparam logic [11:0] ADDR_CNT_ECC_UNCORR = 12'h02C;
+localparam logic [11:0] ADDR_CNT_RETRAIN = 12'h030;
+localparam logic [11:0] ADDR_CNT_FATAL = 12'h034;
+localparam logic [11:0] ADDR_FIRST_ERR = 12'h040;
+localparam logic [11:0] ADDR_FATAL_LOG = 12'h044;
+
+localparam int STATE_DOWN = 0;
+localparam int STATE_INIT = 1;
+localparam int STATE_ACTIVE = 2;
+localparam int STATE_RETRAIN = 3;
+localparam int STATE_FATAL = 4;
+
+localparam int FLIT_PROTOCOL = 1;
+localparam int FLIT_IDLE = 2;
+localparam int FLIT_RETRY_REQ = 3;
+localparam int FLIT_RETRY_ACK = 4;
+localparam int FLIT_INIT = 5;
+
+localparam int SIDE_TX = 0;
+localparam int SIDE_RX = 1;
+localparam int SIDE_DELIVER = 2;
+
+localparam int RECOVERY_TARGET = 168;
+localparam int FILL_TARGET_PERCENT = 93;
+
+// Flit watch per end and side
+int watch_beat[2][3];
+logic [31:0] watch_header[2][3];
+logic [511:0] watch_data[2][3][4];
+int watch_count[2][3][8];
+longint watch_last_cycle[2][3][8];
+int watch_last_seq[2][3][8];
+int watch_last_ack[2][3][8];
+longint watch_first_sof_cycle[2][3];
+
+// Retry recovery per receiving end
+longint recovery_start[2][256];
+bit recovery_open[2][256];
+int recovery_max = 0;
+int recovery_clean_max = 0;
+int recovery_samples = 0;
+int recovery_clean_samples = 0;
+longint damage_cycles[$];
+int damage_seen_ab = 0;
+int damage_seen_ba = 0;
+
+// Fill over both transmit wires
+bit fill_enable = 1'b0;
+longint fill_slots = 0;
+longint fill_protocol = 0;
+
+longint watch_cycle = 0;
+
+// Loop bounds kept in variables so that Verilator does not unroll the test loops
+int end_count = 2;
+int last_counter = ADDR_CNT_FATAL;
+
+function automatic void expect_that(bit ok, string what);
+  if (!ok) tb_fail(what);
+endfunction
+
+function automatic string end_name(int e);
+  return e ? "B" : "A";
+endfunction
+
+// Frame one beat of a watched port
+function automatic void watch_take(int e, int side, bit sof, logic [511:0] data);
+  int type_code;
+  if (sof) begin
+    watch_beat[e][side] = 0;
+    watch_header[e][side] = data[31:0];
+    watch_first_sof_cycle[e][side] = watch_cycle;
+  end else if (watch_beat[e][side] < 0 || watch_beat[e][side] >= 3) begin
+    return;
+  end else begin
+    watch_beat[e][side]++;
+  end
+  watch_data[e][side][watch_beat[e][side]] = data;
+  if (watch_beat[e][side] != 3) return;
+
+  watch_beat[e][side] = -1;
+  type_code = watch_header[e][side][3:0] < 8 ? int'(watch_header[e][side][3:0]) : 0;
+  watch_count[e][side][type_code]++;
+  watch_last_cycle[e][side][type_code] = watch_cycle;
+  watch_last_seq[e][side][type_code]   = watch_header[e][side][11:4];
+  watch_last_ack[e][side][type_code]   = watch_header[e][side][19:12];
+
+  if (side == SIDE_TX && fill_enable) begin
+    fill_slots++;
+    if (type_code == FLIT_PROTOCOL) fill_protocol++;
+  end
+  if (side == SIDE_DELIVER) close_recovery(e, watch_header[e][side][11:4]);
+endfunction
+
+// Open and close recovery measurements
+function automatic void open_recovery(int e, int seq);
+  if (recovery_open[e][seq]) return;
+  recovery_open[e][seq]  = 1'b1;
+  recovery_start[e][seq] = watch_cycle;
+endfunction
+
+function automatic void close_recovery(int e, int seq);
+  int span;
+  int others;
+  if (!recovery_open[e][seq]) return;
+  recovery_open[e][seq] = 1'b0;
+  span = int'(watch_cycle - recovery_start[e][seq]);
+  others = 0;
+  foreach (damage_cycles[i]) if (damage_cycles[i] >= recovery_start[e][seq] - 300) others++;
+  recovery_samples++;
+  if (span > recovery_max) recovery_max = span;
+  if (others <= 1) begin
+    recovery_clean_samples++;
+    if (span > recovery_clean_max) recovery_clean_max = span;
+  end
+  $display("[%0t] recovery of flit %0d at end %s: %0d cycles%s", $time, seq, end_name(e), span,
+           others <= 1 ? "" : " (overlapping damage)");
+endfunction
+
+function automatic void reset_recovery();
+  recovery_max = 0;
+  recovery_clean_max = 0;
+  recovery_samples = 0;
+  recovery_clean_samples = 0;
+  for (int e = 0; e < 2; e++) for (int s = 0; s < 256; s++) recovery_open[e][s] = 1'b0;
+endfunction
+
+initial begin
+  for (int e = 0; e < 2; e++) begin
+    for (int side = 0; side < 3; side++) begin
+      watch_beat[e][side] = -1;
+      for (int t = 0; t < 8; t++) begin
+        watch_count[e][side][t] = 0;
+        watch_last_cycle[e][side][t] = 0;
+      end
+    end
+    for (int s = 0; s < 256; s++) recovery_open[e][s] = 1'b0;
+  end
+end
+
+// Sample every watched port in the middle of the cycle
+always @(negedge clk) begin
+  watch_cycle = cycle;
+  if (u_a.m_phy_tx_valid && u_a.m_phy_tx_ready)
+    watch_take(0, SIDE_TX, u_a.m_phy_tx_sof, u_a.m_phy_tx_data);
+  if (u_b.m_phy_tx_valid && u_b.m_phy_tx_ready)
+    watch_take(1, SIDE_TX, u_b.m_phy_tx_sof, u_b.m_phy_tx_data);
+  if (u_a.s_phy_rx_valid) watch_take(0, SIDE_RX, u_a.s_phy_rx_sof, u_a.s_phy_rx_data);
+  if (u_b.s_phy_rx_valid) watch_take(1, SIDE_RX, u_b.s_phy_rx_sof, u_b.s_phy_rx_data);
+  if (u_a.m_rx_valid) watch_take(0, SIDE_DELIVER, u_a.m_rx_sof, u_a.m_rx_data);
+  if (u_b.m_rx_valid) watch_take(1, SIDE_DELIVER, u_b.m_rx_sof, u_b.m_rx_data);
+  if (u_chan_ab.bad_copy) open_recovery(1, u_chan_ab.bad_copy_seq);
+  if (u_chan_ba.bad_copy) open_recovery(0, u_chan_ba.bad_copy_seq);
+
+  // Note every damaged flit, protocol or control, at the time it enters a channel
+  while (damage_seen_ab < u_chan_ab.corrupted + u_chan_ab.dropped) begin
+    damage_seen_ab++;
+    damage_cycles.push_back(watch_cycle);
+  end
+  while (damage_seen_ba < u_chan_ba.corrupted + u_chan_ba.dropped) begin
+    damage_seen_ba++;
+    damage_cycles.push_back(watch_cycle);
+  end
+  while (damage_cycles.size() > 0 && damage_cycles[0] < watch_cycle - 2000)
+  void'(damage_cycles.pop_front());
+end
+
+// Register access helpers
+task automatic reg_read(input int e, input logic [11:0] addr, output logic [31:0] data);
+  bit slverr;
+  if (e) u_apb_b.read(addr, data, slverr);
+  else u_apb_a.read(addr, data, slverr);
+  expect_that(!slverr, $sformatf("end %s read of 0x%03h answered with pslverr", end_name(e), addr));
+endtask
+
+task automatic reg_write(input int e, input logic [11:0] addr, input logic [31:0] data);
+  bit slverr;
+  if (e) u_apb_b.write_resp(addr, data, 4'hF, slverr);
+  else u_apb_a.write_resp(addr, data, 4'hF, slverr);
+  expect_that(!slverr, $sformatf("end %s write of 0x%03h answered with pslverr", end_name(e), addr
+              ));
+endtask
+
+task automatic reg_expect(input int e, input logic [11:0] addr, input logic [31:0] mask,
+                          input logic [31:0] value, input string what);
+  logic [31:0] data;
+  reg_read(e, addr, data);
+  expect_that((data & mask) == (value & mask), $sformatf(
+              "end %s %s: read 0x%08h at 0x%03h, expected 0x%08h under mask 0x%08h",
+              end_name(
+                  e
+              ),
+              what,
+              data,
+              addr,
+              value,
+              mask
+              ));
+endtask
+
+task automatic link_status(input int e, output int state, output int expected, output int wr_ptr,
+                           output int ack_ptr);
+  logic [31:0] data;
+  reg_read(e, ADDR_LINK_STATUS, data);
+  state = data[2:0];
+  expected = data[15:8];
+  wr_ptr = data[23:16];
+  ack_ptr = data[31:24];
+endtask
+
+// Wait until an end has sent or received count flits of a type in total
+task automatic wait_flits(input int e, input int side, input int type_code, input int count,
+                          input int timeout, input string what);
+  int waited = 0;
+  while (watch_count[e][side][type_code] < count && waited < timeout) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_that(watch_count[e][side][type_code] >= count, $sformatf(
+              "timeout after %0d cycles waiting for %s", timeout, what));
+endtask
+
+// Wait until every flit accepted at either end has been delivered at the other
+task automatic wait_quiet_delivery(input int timeout);
+  int waited = 0;
+  while (waited < timeout && (u_agent_a.to_send > 0 || u_agent_b.to_send > 0 || tx_valid_a ||
+                              tx_valid_b || u_sb_ab.pending() > 0 || u_sb_ba.pending() > 0)) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_that(waited < timeout, $sformatf(
+              "delivery stalled: %0d and %0d flits to send, %0d A to B and %0d B to A undelivered",
+              u_agent_a.to_send,
+              u_agent_b.to_send,
+              u_sb_ab.pending(),
+              u_sb_ba.pending()
+              ));
+  wait_cycles(20);
+endtask
+
+// Wait for an end to reach a link state, polling LINK_STATUS
+task automatic wait_state(input int e, input int state, input int timeout, input string what);
+  int now_state;
+  int expected;
+  int wr_ptr;
+  int ack_ptr;
+  longint start;
+  start = cycle;
+  do begin
+    link_status(e, now_state, expected, wr_ptr, ack_ptr);
+  end while (now_state != state && cycle - start < timeout);
+  expect_that(
+      now_state == state, $sformatf(
+      "end %s did not reach state %0d for %s (state %0d)", end_name(e), state, what, now_state));
+endtask
+
+// Check that neither end went fatal or retrained and both are active
+task automatic expect_healthy(input string what);
+  logic [31:0] data;
+  for (int e = 0; e < 2; e++) begin
+    reg_expect(e, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, {what, ": no fatal error"});
+    reg_read(e, ADDR_LINK_STATUS, data);
+    expect_that(data[2:0] == STATE_ACTIVE, $sformatf(
+                "%s: end %s in state %0d, not active", what, end_name(e), data[2:0]));
+  end
+endtask
+
+// Check a fatal end's logged pointers against the model and the scoreboard
+function automatic void expect_fatal_log(int e, logic [31:0] log);
+  string why;
+  bit ok;
+  ok = e ? u_ref_b.fatal_log_ok(log[15:8], log[23:16], why) :
+      u_ref_a.fatal_log_ok(log[15:8], log[23:16], why);
+  expect_that(ok, $sformatf("end %s FATAL_LOG %08h: %s", end_name(e), log, why));
+  ok = e ? u_sb_ba.fatal_range_ok(log[15:8], log[23:16], why) :
+      u_sb_ab.fatal_range_ok(log[15:8], log[23:16], why);
+  expect_that(ok, $sformatf("end %s FATAL_LOG %08h: %s", end_name(e), log, why));
+endfunction
+
+// Set both ends' retry timeout
+task automatic set_retry_timeout(input int cycles);
+  reg_write(0, ADDR_RETRY_TIMEOUT, cycles);
+  reg_write(1, ADDR_RETRY_TIMEOUT, cycles);
+endtask
+
+// Bring both ends up with the link active
+task automatic error_bring_up();
+  u_chan_ab.quiet = 1'b1;
+  u_chan_ba.quiet = 1'b1;
+  tb_reset_both();
+  wait_link_active(20000);
+  u_chan_ab.quiet = 1'b0;
+  u_chan_ba.quiet = 1'b0;
+  reset_recovery();
+
+  // Clear the activation replay from the counters and logs
+  for (int e = 0; e < end_count; e++) begin
+    for (int addr = ADDR_CNT_CRC; addr <= last_counter; addr += 4) reg_write(e, 12'(addr), 0);
+    reg_write(e, ADDR_FIRST_ERR, 1);
+    reg_write(e, ADDR_FATAL_LOG, 1);
+    reg_write(e, ADDR_INT_STATUS, 7);
+  end
+  $display("[cycle %0d] link active, counters and logs cleared", cycle);
+endtask
+
+// Send flits from A and let every one arrive, so the link is quiet afterwards
+task automatic send_and_settle(input int from_a, input int from_b);
+  if (from_a > 0) u_agent_a.start_random(from_a, 1'b1);
+  if (from_b > 0) u_agent_b.start_random(from_b, 1'b1);
+  wait_quiet_delivery(20000 + 20 * (from_a + from_b));
+  wait_cycles(400);
+endtask
+
+// Ask for damage to every copy of one flit in one direction, up to a number of copies
+task automatic corrupt_copies(input bit to_b, input int seq, input int copies);
+  for (int copy = 0; copy < copies; copy++) begin
+    int start;
+    if (to_b) u_chan_ab.corrupt_seq(seq);
+    else u_chan_ba.corrupt_seq(seq);
+    start = to_b ? u_chan_ab.corrupted : u_chan_ba.corrupted;
+    while ((to_b ? u_chan_ab.corrupted : u_chan_ba.corrupted) == start) @(posedge clk);
+  end
+endtask
+
+// Hold an end's PHY ready low for a number of cycles
+task automatic hold_ready(input int e, input int cycles);
+  if (e) force u_phy.tx_ready_b = 1'b0;
+  else force u_phy.tx_ready_a = 1'b0;
+  repeat (cycles) @(posedge clk);
+  if (e) release u_phy.tx_ready_b;
+  else release u_phy.tx_ready_a;
+endtask
+
+// Random errors in both directions
+task automatic test_random(input string name, input int flits, input bit check_fill);
+  int percent_x10;
+  if (u_chan_ab.error_ppm == 0 && u_chan_ab.burst_ppm == 0 && u_chan_ab.drop_ppm == 0) begin
+    u_chan_ab.error_ppm = 1000;
+    u_chan_ba.error_ppm = 1000;
+  end
+  $display("%s: %0d flits each way, error %0d ppm, burst %0d ppm, drop %0d ppm", name, flits,
+           u_chan_ab.error_ppm, u_chan_ab.burst_ppm, u_chan_ab.drop_ppm);
+  error_bring_up();
+  fill_slots = 0;
+  fill_protocol = 0;
+  fill_enable = 1'b1;
+  u_agent_a.start_random(flits, 1'b1);
+  u_agent_b.start_random(flits, 1'b1);
+  while (u_agent_a.to_send > 0 || u_agent_b.to_send > 0) begin
+    wait_cycles(100);
+    if (u_agent_a.sent_count % 1000 < 25)
+      $display("[%0t] sent %0d and %0d", $time, u_agent_a.sent_count, u_agent_b.sent_count);
+  end
+  fill_enable = 1'b0;
+  u_chan_ab.quiet = 1'b1;
+  u_chan_ba.quiet = 1'b1;
+  wait_quiet_delivery(100000);
+  percent_x10 = fill_slots > 0 ? int'(fill_protocol * 1000 / fill_slots) : 0;
+  $display("%s: fill %0d.%0d%% over %0d slots, %0d damaged flits", name, percent_x10 / 10,
+           percent_x10 % 10, fill_slots,
+           u_chan_ab.corrupted + u_chan_ab.dropped + u_chan_ba.corrupted + u_chan_ba.dropped);
+  $display("%s: retry recovery max %0d cycles over %0d single errors, %0d over all %0d", name,
+           recovery_clean_max, recovery_clean_samples, recovery_max, recovery_samples);
+  if (check_fill)
+    expect_that(
+        percent_x10 >= FILL_TARGET_PERCENT * 10, $sformatf(
+        "fill %0d.%0d%% below %0d%%", percent_x10 / 10, percent_x10 % 10, FILL_TARGET_PERCENT));
+  expect_that(recovery_clean_samples > 0, "no single-error recovery was measured");
+  expect_that(recovery_clean_max <= RECOVERY_TARGET, $sformatf(
+              "retry recovery %0d cycles over %0d", recovery_clean_max, RECOVERY_TARGET));
+  expect_healthy(name);
+endtask
+
+// Both directions fail at once
+task automatic test_both_directions();
+  int seq_a;
+  int seq_b;
+  error_bring_up();
+  u_agent_a.start_random(1200, 1'b1);
+  u_agent_b.start_random(1200, 1'b1);
+  wait_cycles(600);
+  for (int round = 0; round < 16; round++) begin
+    seq_a = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 6) & 255;
+    seq_b = (watch_last_seq[1][SIDE_TX][FLIT_PROTOCOL] + 6) & 255;
+    $display("[%0t] round %0d: corrupt A flit %0d and B flit %0d", $time, round, seq_a, seq_b);
+    u_chan_ab.corrupt_seq(seq_a);
+    u_chan_ba.corrupt_seq(seq_b);
+    wait_cycles(500 + $urandom_range(16));
+  end
+  wait_quiet_delivery(50000);
+  $display("both directions: retry recovery max %0d cycles over %0d recoveries", recovery_max,
+           recovery_samples);
+  expect_that(recovery_samples >= 20, $sformatf("only %0d recoveries measured", recovery_samples));
+  expect_that(recovery_max <= RECOVERY_TARGET, $sformatf(
+              "retry recovery %0d cycles over %0d", recovery_max, RECOVERY_TARGET));
+  expect_healthy("both directions");
+endtask
+
+// Corrupted retry request, once with traffic and once on a quiet link
+task automatic test_corrupt_request();
+  int requests;
+  error_bring_up();
+  set_retry_timeout(400);
+  send_and_settle(100, 0);
+
+  // Lose the request for a protocol flit
+  u_agent_a.start_random(200, 1'b1);
+  wait_cycles(100);
+  u_chan_ba.corrupt_next(FLIT_RETRY_REQ, 1);
+  u_chan_ab.corrupt_next(FLIT_PROTOCOL, 1);
+  wait_quiet_delivery(20000);
+  expect_that(u_chan_ba.corrupted == 1, "the retry request was never corrupted");
+  reg_expect(0, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, 1, "one replay after the repeated request");
+  reg_expect(1, ADDR_CNT_CRC, 32'hFFFF_FFFF, 1, "one corrected CRC error");
+
+  // Lose the request for an idle on a quiet link
+  wait_cycles(400);
+  requests = watch_count[1][SIDE_TX][FLIT_RETRY_REQ];
+  u_chan_ba.corrupt_next(FLIT_RETRY_REQ, 1);
+  u_chan_ab.corrupt_next(FLIT_IDLE, 1);
+  wait_flits(1, SIDE_TX, FLIT_RETRY_REQ, requests + 1, 2000, "the request after a corrupted idle");
+  wait_cycles(2000);
+  reg_expect(1, ADDR_LINK_STATUS, 32'h0000_0008, 0, "retry closed on a quiet link");
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain on a quiet link");
+  send_and_settle(50, 50);
+  expect_healthy("corrupted retry request");
+endtask
+
+// Corrupted retry acknowledge, with traffic and on a quiet link
+task automatic test_corrupt_ack();
+  int acks;
+  error_bring_up();
+  set_retry_timeout(400);
+  send_and_settle(100, 0);
+
+  u_agent_a.start_random(200, 1'b1);
+  wait_cycles(100);
+  u_chan_ab.corrupt_next(FLIT_PROTOCOL, 1);
+  while (u_chan_ab.corrupted == 0) @(posedge clk);
+  u_chan_ab.corrupt_next(FLIT_RETRY_ACK, 1);
+  wait_quiet_delivery(20000);
+  reg_expect(1, ADDR_CNT_CRC, 32'hFFFF_FFFF, 1, "one corrected CRC error");
+
+  // Quiet link: idle lost, then its retry acknowledge lost
+  wait_cycles(400);
+  acks = u_chan_ab.corrupted;
+  u_chan_ab.corrupt_next(FLIT_IDLE, 1);
+  while (u_chan_ab.corrupted == acks) @(posedge clk);
+  u_chan_ab.corrupt_next(FLIT_RETRY_ACK, 1);
+  wait_cycles(3000);
+  expect_that(u_chan_ab.corrupted == acks + 2,
+              "the retry acknowledge on the quiet link was not corrupted");
+  reg_expect(1, ADDR_LINK_STATUS, 32'h0000_0008, 0, "retry closed on a quiet link");
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain on a quiet link");
+  send_and_settle(50, 50);
+  expect_healthy("corrupted retry acknowledge");
+endtask
+
+// Error in a replayed flit: the receiver asks again as soon as the bad copy arrives
+task automatic test_replayed_flit();
+  int seq;
+  int requests;
+  longint arrival;
+  error_bring_up();
+  set_retry_timeout(4000);
+  send_and_settle(80, 0);
+  u_agent_a.start_random(300, 1'b1);
+  wait_cycles(60);
+  seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 4) & 255;
+  $display("[%0t] corrupt the first two copies of flit %0d", $time, seq);
+  requests = watch_count[1][SIDE_TX][FLIT_RETRY_REQ];
+  corrupt_copies(1'b1, seq, 2);
+  while (!(u_chan_ab.bad_copy && u_chan_ab.bad_copy_seq == seq)) @(posedge clk);
+  arrival = cycle;
+  wait_flits(1, SIDE_TX, FLIT_RETRY_REQ, requests + 2, 200, "the second retry request");
+  $display("[%0t] second request left %0d cycles after the bad replayed copy", $time,
+           watch_last_cycle[1][SIDE_TX][FLIT_RETRY_REQ] - arrival);
+  expect_that(watch_last_cycle[1][SIDE_TX][FLIT_RETRY_REQ] - arrival <= 16,
+              "the request after a bad replayed flit did not leave at once");
+  wait_quiet_delivery(20000);
+  reg_expect(0, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, 2, "two replays");
+  expect_healthy("replayed flit");
+endtask
+
+// Full window across the sequence wrap, with errors at the wrap
+task automatic test_ack_wrap();
+  error_bring_up();
+  u_agent_a.start_random(900, 1'b1);
+  u_agent_b.start_random(300, 1'b0);
+  wait_cycles(400);
+  u_chan_ab.corrupt_seq(255);
+  wait_cycles(800);
+  u_chan_ab.corrupt_seq(0);
+  wait_cycles(800);
+  u_chan_ba.corrupt_next(FLIT_PROTOCOL, 1);
+  wait_quiet_delivery(50000);
+  $display("ack wrap: at most %0d outstanding, %0d acknowledge wraps, %0d with a full window",
+           u_ref_a.outstanding_max, u_ref_a.ack_wraps, u_ref_a.full_window_wraps);
+  expect_that(u_ref_a.outstanding_max == 64, $sformatf(
+              "window never filled (%0d)", u_ref_a.outstanding_max));
+  expect_that(u_ref_a.full_window_wraps > 0, "no full window was seen across the sequence wrap");
+  expect_healthy("ack wrap");
+endtask
+
+// Repeated and overlapping requests: lost acknowledges make the receiver time out and ask again
+task automatic test_repeated_requests();
+  int seq;
+  error_bring_up();
+  set_retry_timeout(100);
+  send_and_settle(80, 0);
+  u_agent_a.start_random(400, 1'b1);
+  u_agent_b.start_random(200, 1'b1);
+  for (int round = 0; round < 4; round++) begin
+    wait_cycles(300);
+    seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 3) & 255;
+    $display("[%0t] round %0d: flit %0d, with its retry acknowledge lost", $time, round, seq);
+    u_chan_ab.corrupt_seq(seq);
+    u_chan_ab.corrupt_next(FLIT_RETRY_ACK, 1 + round % 2);
+    wait_cycles(600);
+  end
+  wait_quiet_delivery(50000);
+  expect_that(watch_count[1][SIDE_TX][FLIT_RETRY_REQ] >= 8, $sformatf(
+              "only %0d requests, so no request repeated", watch_count[1][SIDE_TX][FLIT_RETRY_REQ]
+              ));
+  set_retry_timeout(512);
+  expect_healthy("repeated requests");
+endtask
+
+// A request arriving while a replay is running
+task automatic test_request_during_replay();
+  int seq;
+  int acks;
+  error_bring_up();
+  set_retry_timeout(4000);
+  send_and_settle(80, 0);
+  u_agent_a.start_random(2000, 1'b1);
+  for (int round = 0; round < 4; round++) begin
+    wait_cycles(200);
+    seq  = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 3) & 255;
+    acks = watch_count[0][SIDE_TX][FLIT_RETRY_ACK];
+    u_chan_ab.corrupt_seq(seq);
+    wait_flits(0, SIDE_TX, FLIT_RETRY_ACK, acks + 1, 1000, "the retry acknowledge");
+
+    // Hit the replay a few flits in, so the new request meets the running replay
+    u_chan_ab.corrupt_seq((seq + 3 + round) & 255);
+    wait_cycles(600);
+  end
+  wait_quiet_delivery(50000);
+  reg_expect(0, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, 8, "two replays per round");
+  expect_healthy("request during replay");
+endtask
+
+// Last flit of a burst dropped, recovered by the next idle
+task automatic test_dropped_last();
+  int last;
+  error_bring_up();
+  send_and_settle(20, 0);
+  for (int burst = 0; burst < 4; burst++) begin
+    last = (u_ref_a.wr_ptr + 7) & 255;
+    u_agent_a.start_random(8, 1'b1);
+
+    // Arm the drop once the flit ahead of the last one has entered the channel
+    do
+    @(negedge clk);
+    while (!(u_a.m_phy_tx_valid && u_a.m_phy_tx_ready && u_a.m_phy_tx_sof &&
+             u_a.m_phy_tx_data[3:0] == FLIT_PROTOCOL && u_a.m_phy_tx_data[11:4] == 8'(last - 1)));
+    @(posedge clk);
+    u_chan_ab.drop_next(FLIT_PROTOCOL, 1);
+    wait_quiet_delivery(5000);
+    expect_that(u_chan_ab.dropped == burst + 1, "the last flit of the burst was not dropped");
+    wait_cycles(300);
+  end
+  expect_that(recovery_max <= RECOVERY_TARGET, $sformatf(
+              "dropped last flit recovered in %0d cycles", recovery_max));
+  reg_expect(1, ADDR_CNT_CRC, 32'hFFFF_FFFF, 4, "four corrected errors");
+  expect_healthy("dropped last flit");
+endtask
+
+// R2: corrupted idle on a quiet link ends with the next good idle
+task automatic test_idle_quiet();
+  int requests;
+  error_bring_up();
+  set_retry_timeout(300);
+  send_and_settle(30, 30);
+  for (int round = 0; round < 3; round++) begin
+    requests = watch_count[1][SIDE_TX][FLIT_RETRY_REQ];
+    u_chan_ab.corrupt_next(FLIT_IDLE, 1);
+    wait_flits(1, SIDE_TX, FLIT_RETRY_REQ, requests + 1, 1000, "the request for the next number");
+    expect_that(watch_last_seq[1][SIDE_TX][FLIT_RETRY_REQ] == (u_agent_a.sent_count & 255),
+                "the request does not carry the next number");
+    wait_cycles(3000);
+    expect_that(watch_count[1][SIDE_TX][FLIT_RETRY_REQ] <= requests + 2,
+                "the retry on a quiet link kept repeating");
+    reg_expect(1, ADDR_LINK_STATUS, 32'h0000_000F, 32'h0000_0002, "active with the retry closed");
+  end
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain");
+  send_and_settle(40, 40);
+  expect_healthy("corrupted idle on a quiet link");
+endtask
+
+// R3: flit E arrives after a corrupted idle and is delivered ahead of the request
+task automatic test_idle_then_flit();
+  int previous;
+  error_bring_up();
+  send_and_settle(10, 0);
+  for (int hold = 0; hold <= 12; hold += 2) begin
+    previous = u_chan_ab.corrupted;
+    u_chan_ab.corrupt_next(FLIT_IDLE, 1);
+    u_agent_a.start_random(1, 1'b1);
+    while (!(u_a.m_phy_tx_valid && u_a.m_phy_tx_sof && u_a.m_phy_tx_data[3:0] == FLIT_PROTOCOL))
+    @(posedge clk);
+    wait_cycles(u_chan_ab.delay);
+    if (hold > 0) hold_ready(1, hold);
+    wait_quiet_delivery(5000);
+    wait_cycles(600);
+  end
+  send_and_settle(20, 20);
+  expect_healthy("flit after a corrupted idle");
+endtask
+
+// R4: early retry timeout sends a spurious request, and acknowledges overtake the replay
+task automatic test_spurious_request();
+  error_bring_up();
+  set_retry_timeout(90);
+  send_and_settle(80, 0);
+  u_agent_a.start_random(600, 1'b1);
+  u_agent_b.start_random(300, 1'b1);
+  for (int round = 0; round < 5; round++) begin
+    wait_cycles(400);
+    u_chan_ab.corrupt_next(FLIT_PROTOCOL, 1);
+  end
+  wait_quiet_delivery(50000);
+  set_retry_timeout(512);
+  expect_healthy("spurious request");
+endtask
+
+// Second review, case 1: request for E meets new flit E with the PHY stalled
+task automatic test_request_meets_new_flit();
+  int seq;
+  int requests;
+  longint request_cycle;
+  error_bring_up();
+  set_retry_timeout(2000);
+  send_and_settle(130, 0);
+  for (int offset = -8; offset <= 8; offset++) begin
+    seq = u_agent_a.sent_count & 255;
+    requests = watch_count[1][SIDE_TX][FLIT_RETRY_REQ];
+    u_chan_ab.corrupt_next(FLIT_IDLE, 1);
+    wait_flits(1, SIDE_TX, FLIT_RETRY_REQ, requests + 1, 1000, "the request for E");
+    request_cycle = watch_last_cycle[1][SIDE_TX][FLIT_RETRY_REQ];
+
+    // Start flit E so its first beat meets the request at A, and stall A's PHY after it
+    u_chan_ab.corrupt_seq(seq);
+    while (cycle < request_cycle + u_chan_ba.delay + offset) @(posedge clk);
+    u_agent_a.start_random(1, 1'b1);
+    while (!(u_a.m_phy_tx_valid && u_a.m_phy_tx_ready && u_a.m_phy_tx_sof &&
+             u_a.m_phy_tx_data[3:0] == FLIT_PROTOCOL))
+    @(posedge clk);
+    hold_ready(0, 4);
+    wait_quiet_delivery(6000);
+    wait_cycles(400);
+  end
+  expect_healthy("request meets new flit");
+endtask
+
+// Second review, case 2: link drop in the middle of an s_tx flit
+task automatic test_drop_mid_flit();
+  int beats;
+  int stuck;
+  error_bring_up();
+  send_and_settle(70, 0);
+  for (int cut = 1; cut <= 3; cut++) begin
+    u_agent_a.start_random(40, 1'b1);
+    wait_cycles(60);
+
+    // Cut after beat cut-1 of a flit is accepted
+    beats = 0;
+    while (1) begin
+      @(negedge clk);
+      if (u_a.s_tx_valid && u_a.s_tx_ready) beats = u_a.s_tx_sof ? 1 : beats + 1;
+      if (beats == cut) break;
+    end
+    @(posedge clk);
+    u_phy.link_drop(300);
+    stuck = 0;
+    while (beats < 4 && stuck < 40) begin
+      @(negedge clk);
+      if (u_a.s_tx_valid && u_a.s_tx_ready) beats++;
+      stuck++;
+    end
+    expect_that(beats == 4, $sformatf("s_tx blocked after a link drop at beat %0d", cut));
+    wait_quiet_delivery(20000);
+    wait_cycles(300);
+  end
+  expect_healthy("link drop mid flit");
+endtask
+
+// Second review, case 3: after a retrain the first replayed copy of E is bad too
+task automatic test_retrain_then_bad_replay();
+  int seq;
+  int requests;
+  longint arrival;
+  error_bring_up();
+  set_retry_timeout(300);
+  send_and_settle(70, 0);
+  u_agent_a.start_random(30, 1'b1);
+  wait_cycles(30);
+  seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 3) & 255;
+  $display("[%0t] corrupt six copies of flit %0d", $time, seq);
+  corrupt_copies(1'b1, seq, 5);
+  while (!u_b.phy_retrain_req) @(posedge clk);
+  requests = watch_count[1][SIDE_TX][FLIT_RETRY_REQ];
+  corrupt_copies(1'b1, seq, 1);
+  while (!(u_chan_ab.bad_copy && u_chan_ab.bad_copy_seq == seq)) @(posedge clk);
+  arrival = cycle;
+  wait_flits(1, SIDE_TX, FLIT_RETRY_REQ, requests + 1, 300, "the request after the retrain");
+  $display("[%0t] request left %0d cycles after the bad copy", $time,
+           watch_last_cycle[1][SIDE_TX][FLIT_RETRY_REQ] - arrival);
+  expect_that(watch_last_cycle[1][SIDE_TX][FLIT_RETRY_REQ] - arrival <= 16,
+              "no request at once after the bad first replay after a retrain");
+  wait_quiet_delivery(20000);
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 1, "one retrain");
+  set_retry_timeout(512);
+  expect_healthy("bad replay after retrain");
+endtask
+
+// Second review, case 4: link drop after one end became active in the first bring-up
+task automatic test_drop_in_bring_up();
+  for (int lag = 0; lag < 3; lag++) begin
+    int after;
+    after = lag * 20;
+    $display("[%0t] bring-up with B late, drop %0d cycles after A turns active", $time, after);
+    u_chan_ab.quiet = 1'b1;
+    u_chan_ba.quiet = 1'b1;
+    fork
+      tb_reset_both();
+      tb_reset_end(1'b1, 100);
+    join
+    u_agent_a.start_random(20, 1'b1);
+    u_agent_b.start_random(20, 1'b1);
+
+    // Wait for A's first flit other than init
+    while (!(u_a.m_phy_tx_valid && u_a.m_phy_tx_sof && u_a.m_phy_tx_data[3:0] != FLIT_INIT))
+    @(posedge clk);
+    wait_cycles(after);
+    u_phy.link_drop(150);
+    wait_quiet_delivery(30000);
+    expect_healthy($sformatf("link drop in bring-up, lag %0d", after));
+  end
+endtask
+
+// Double-bit upset in a buffered flit, hit by the replay
+task automatic test_ecc_double();
+  int seq;
+  int state;
+  int expected;
+  int wr_ptr;
+  int ack_ptr;
+  logic [31:0] log;
+  error_bring_up();
+  send_and_settle(70, 0);
+  u_agent_a.start_random(60, 1'b1);
+  wait_cycles(40);
+  seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 4) & 255;
+  u_chan_ab.corrupt_seq(seq);
+  while (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] != seq) @(posedge clk);
+  wait_cycles(8);
+
+  // Flip two bits of one lane of beat 2 in the stored copy
+  $display("[%0t] flip two stored bits of flit %0d", $time, seq);
+  u_crc_phy_tx_a.allow_inverted = 1'b1;
+  flip_stored_bit(1'b0, {seq[5:0], 2'd2}, 64 * 3 + 5);
+  flip_stored_bit(1'b0, {seq[5:0], 2'd2}, 64 * 3 + 40);
+  wait_state(0, STATE_FATAL, 3000, "the double-bit upset");
+  wait_cycles(200);
+  reg_read(0, ADDR_FATAL_LOG, log);
+  link_status(0, state, expected, wr_ptr, ack_ptr);
+  $display("[%0t] fatal log %08h", $time, log);
+  expect_that(log[0] && log[7:4] == 6, $sformatf("fatal log %08h, expected cause 6", log));
+  expect_that(log[15:8] == seq, $sformatf(
+              "fatal log acknowledge pointer %0d, expected %0d", log[15:8], seq));
+  expect_fatal_log(0, log);
+  reg_expect(0, ADDR_CNT_ECC_UNCORR, 32'hFFFF_FFFF, 1, "one uncorrectable word");
+  reg_expect(0, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 1, "one fatal error");
+  reg_expect(0, ADDR_INT_STATUS, 32'h4, 32'h4, "high severity status");
+endtask
+
+// Single-bit upsets corrected during a replay
+task automatic test_ecc_single();
+  int seq;
+  error_bring_up();
+  send_and_settle(70, 0);
+  u_agent_a.start_random(60, 1'b1);
+  wait_cycles(40);
+  seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 4) & 255;
+  u_chan_ab.corrupt_seq(seq);
+  while (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] != seq) @(posedge clk);
+  wait_cycles(8);
+
+  // Flip one bit in each of three words of the stored flit
+  flip_stored_bit(1'b0, {seq[5:0], 2'd0}, 100);
+  flip_stored_bit(1'b0, {seq[5:0], 2'd1}, 300);
+  flip_stored_bit(1'b0, {seq[5:0], 2'd3}, 520);
+  wait_quiet_delivery(10000);
+  reg_expect(0, ADDR_CNT_ECC_CORR, 32'hFFFF_FFFF, 3, "three corrected words");
+  reg_expect(0, ADDR_CNT_ECC_UNCORR, 32'hFFFF_FFFF, 0, "no uncorrectable word");
+  expect_healthy("single-bit upsets");
+endtask
+
+// Every copy of E corrupted: retrain after four tries, fatal after two retrains
+task automatic test_retrain_fatal();
+  int seq;
+  int requests;
+  logic [31:0] log;
+  error_bring_up();
+  set_retry_timeout(300);
+  send_and_settle(70, 0);
+  u_agent_a.start_random(20, 1'b1);
+  wait_cycles(30);
+  seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 3) & 255;
+  requests = watch_count[1][SIDE_TX][FLIT_RETRY_REQ];
+  fork
+    corrupt_copies(1'b1, seq, 100);
+  join_none
+  while (!u_b.phy_retrain_req) @(posedge clk);
+  $display("[%0t] first retrain after %0d requests", $time,
+           watch_count[1][SIDE_TX][FLIT_RETRY_REQ] - requests);
+  expect_that(watch_count[1][SIDE_TX][FLIT_RETRY_REQ] - requests == 4,
+              "the first retrain did not follow exactly four requests");
+  wait_state(1, STATE_FATAL, 20000, "two failed retrains");
+  disable fork;
+  reg_read(1, ADDR_FATAL_LOG, log);
+  expect_that(log[0] && log[7:4] == 1, $sformatf("fatal log %08h, expected cause 1", log));
+  expect_fatal_log(1, log);
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 2, "two retrains");
+  reg_expect(1, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 1, "one fatal error");
+  reg_expect(1, ADDR_INT_STATUS, 32'h6, 32'h6, "medium and high severity status");
+endtask
+
+// Link drop during a replay
+task automatic test_drop_in_replay();
+  int acks;
+  error_bring_up();
+  send_and_settle(70, 0);
+  u_agent_a.start_random(300, 1'b1);
+  u_agent_b.start_random(100, 1'b1);
+  for (int round = 0; round < 3; round++) begin
+    wait_cycles(300);
+    acks = watch_count[0][SIDE_TX][FLIT_RETRY_ACK];
+    u_chan_ab.corrupt_next(FLIT_PROTOCOL, 1);
+    wait_flits(0, SIDE_TX, FLIT_RETRY_ACK, acks + 1, 1000, "the retry acknowledge");
+    wait_cycles(4 + 8 * round);
+    u_phy.link_drop(80 + 40 * round);
+  end
+  wait_quiet_delivery(30000);
+  expect_healthy("link drop in replay");
+endtask
+
+// Retrain finishing while the other end replays
+task automatic test_retrain_in_replay();
+  int seq;
+  int acks;
+  error_bring_up();
+  set_retry_timeout(200);
+  send_and_settle(70, 0);
+  u_agent_a.start_random(200, 1'b1);
+  u_agent_b.start_random(400, 1'b1);
+  wait_cycles(100);
+
+  // Drive B's retry for flit seq to a retrain while A replays another flit to B
+  seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 3) & 255;
+  fork
+    corrupt_copies(1'b1, seq, 5);
+  join_none
+  while (!u_b.phy_retrain_req) @(posedge clk);
+  acks = watch_count[1][SIDE_TX][FLIT_RETRY_ACK];
+  u_chan_ba.corrupt_next(FLIT_PROTOCOL, 1);
+  wait_quiet_delivery(40000);
+  disable fork;
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 1, "one retrain");
+  set_retry_timeout(512);
+  expect_healthy("retrain during replay");
+endtask
+
+string error_request = "";
+int error_test = 0;
+bit error_finished = 1'b0;
+
+task automatic run_error(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "err_random": error_test = 1;
+    "err_random_burst": error_test = 2;
+    "err_both_directions": error_test = 3;
+    "err_corrupt_request": error_test = 4;
+    "err_corrupt_ack": error_test = 5;
+    "err_replayed_flit": error_test = 6;
+    "err_ack_wrap": error_test = 7;
+    "err_repeated_requests": error_test = 8;
+    "err_request_in_replay": error_test = 9;
+    "err_dropped_last": error_test = 10;
+    "err_idle_quiet": error_test = 11;
+    "err_idle_then_flit": error_test = 12;
+    "err_spurious_request": error_test = 13;
+    "err_request_meets_new": error_test = 14;
+    "err_drop_mid_flit": error_test = 15;
+    "err_retrain_bad_replay": error_test = 16;
+    "err_drop_in_bring_up": error_test = 17;
+    "err_ecc_double": error_test = 18;
+    "err_ecc_single": error_test = 19;
+    "err_retrain_fatal": error_test = 20;
+    "err_drop_in_replay": error_test = 21;
+    "err_retrain_in_replay": error_test = 22;
+    default: found = 1'b0;
+  endcase
+  if (!found) return;
+  error_request = name;
+  wait (error_finished);
+endtask
+
+// Start the requested test
+initial begin
+  wait (error_test == 1);
+  test_random(error_request, 4000, 1'b1);
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 2);
+  test_random(error_request, 3000, 1'b0);
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 3);
+  test_both_directions();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 4);
+  test_corrupt_request();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 5);
+  test_corrupt_ack();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 6);
+  test_replayed_flit();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 7);
+  test_ack_wrap();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 8);
+  test_repeated_requests();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 9);
+  test_request_during_replay();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 10);
+  test_dropped_last();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 11);
+  test_idle_quiet();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 12);
+  test_idle_then_flit();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 13);
+  test_spurious_request();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 14);
+  test_request_meets_new_flit();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 15);
+  test_drop_mid_flit();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 16);
+  test_retrain_then_bad_replay();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 17);
+  test_drop_in_bring_up();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 18);
+  test_ecc_double();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 19);
+  test_ecc_single();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 20);
+  test_retrain_fatal();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 21);
+  test_drop_in_replay();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 22);
+  test_retrain_in_replay();
+  error_finished = 1'b1;
+end

@@ -1,0 +1,223 @@
+// Reset tests
+
+bit reset_seen_a = 1'b0;
+bit reset_seen_b = 1'b0;
+
+// Check that no port takes or gives a transfer while its end is in reset
+always @(negedge clk) begin
+  if (reset_seen_a && !rst_n_a)
+    expect_that(
+        !(u_a.s_tx_ready || u_a.s_apb_pready || u_a.m_phy_tx_valid || u_a.m_rx_valid ||
+                  u_a.phy_retrain_req || u_a.irq),
+        "end A has a handshake output high in reset");
+  if (reset_seen_b && !rst_n_b)
+    expect_that(
+        !(u_b.s_tx_ready || u_b.s_apb_pready || u_b.m_phy_tx_valid || u_b.m_rx_valid ||
+                  u_b.phy_retrain_req || u_b.irq),
+        "end B has a handshake output high in reset");
+end
+
+always @(posedge clk) begin
+  if (!rst_n_a) reset_seen_a <= 1'b1;
+  if (!rst_n_b) reset_seen_b <= 1'b1;
+end
+
+// Link reset every fatal end until both are active again
+task automatic recover_fatal_ends(input string what);
+  logic [31:0] data;
+  for (int round = 0; round < 2; round++) begin
+    for (int e = 0; e < 2; e++) begin
+      reg_read(e, ADDR_LINK_STATUS, data);
+      if (data[2:0] == STATE_FATAL) begin
+        $display("[cycle %0d] link reset of fatal end %s", cycle, end_name(e));
+        reg_write(e, ADDR_CTRL, 32'h1);
+      end
+    end
+    wait_cycles(2000);
+  end
+  wait_state(0, STATE_ACTIVE, 10000, what);
+  wait_state(1, STATE_ACTIVE, 10000, what);
+endtask
+
+// rst_n of one end alone in mid-traffic
+task automatic test_reset_one_end(input int e);
+  int peer;
+  logic [31:0] log;
+  peer = 1 - e;
+  error_bring_up();
+  send_and_settle(20, 20);
+  reg_write(e, ADDR_INIT_TIMEOUT, 600);
+  reg_write(peer, ADDR_INIT_TIMEOUT, 600);
+  u_agent_a.start_random(300, 1'b1);
+  u_agent_b.start_random(300, 1'b1);
+  wait_cycles(300 + $urandom_range(7));
+
+  $display("[cycle %0d] reset end %s alone", cycle, end_name(e));
+  tb_reset_end(e[0], 4);
+  wait_state(peer, STATE_FATAL, 5000, "the peer of a reset end");
+  reg_read(peer, ADDR_FATAL_LOG, log);
+  $display("[cycle %0d] end %s FATAL_LOG %08h", cycle, end_name(peer), log);
+  expect_that(log[0] && log[7:4] == 5, $sformatf("FATAL_LOG %08h, expected cause 5", log));
+  expect_fatal_log(peer, log);
+
+  // The reset end must not time out into fatal while its peer waits for software
+  wait_cycles(4000);
+  reg_expect(e, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, "no fatal error at the reset end");
+  reg_expect(e, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain at the reset end");
+  reg_expect(e, ADDR_LINK_STATUS, 32'h27, 32'h21, "the reset end waits fresh in init");
+
+  recover_fatal_ends("the link after the peer's link reset");
+  wait_quiet_delivery(40000);
+  send_and_settle(50, 50);
+  reg_expect(e, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, "the reset end never went fatal");
+endtask
+
+// Link reset of one end alone in mid-traffic
+task automatic test_link_reset_one_end();
+  logic [31:0] log;
+  error_bring_up();
+  send_and_settle(20, 20);
+  reg_write(0, ADDR_CNT_RETRAIN, 32'h77);
+  reg_write(0, ADDR_INT_MASK, 32'h5);
+  reg_write(0, ADDR_RETRY_TIMEOUT, 700);
+  u_agent_a.start_random(300, 1'b1);
+  u_agent_b.start_random(300, 1'b1);
+  wait_cycles(300 + $urandom_range(7));
+
+  $display("[cycle %0d] link reset of A alone", cycle);
+  reg_write(0, ADDR_CTRL, 32'h1);
+  reg_expect(0, ADDR_LINK_STATUS, 32'hFFFF_0020, 32'h0000_0020, "fresh with pointers at zero");
+  reg_expect(0, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 32'h77, "counter kept by the link reset");
+  reg_expect(0, ADDR_INT_MASK, 32'h7, 32'h5, "INT_MASK kept by the link reset");
+  reg_expect(0, ADDR_RETRY_TIMEOUT, 32'hFFFF, 700, "RETRY_TIMEOUT kept by the link reset");
+  wait_state(1, STATE_FATAL, 5000, "B after A's link reset");
+  reg_read(1, ADDR_FATAL_LOG, log);
+  expect_that(log[0] && log[7:4] == 5, $sformatf("B FATAL_LOG %08h, expected cause 5", log));
+  expect_fatal_log(1, log);
+  recover_fatal_ends("the link after B's link reset");
+  wait_quiet_delivery(40000);
+  send_and_settle(50, 50);
+  reg_expect(0, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, "A never went fatal");
+endtask
+
+// Accesses on every port in the first cycle after rst_n and after a link reset
+task automatic test_first_cycle();
+  logic [31:0] data;
+  bit slverr;
+  longint first;
+  error_bring_up();
+  u_agent_a.start_random(400, 1'b1);
+  u_agent_b.start_random(400, 1'b1);
+
+  for (int e = 0; e < 2; e++) begin
+    wait_cycles(200);
+
+    // Write in the first cycle after rst_n, with the setup phase in the last reset cycle
+    @(negedge clk);
+    first = cycle + 1 + 4;
+    $display("[cycle %0d] reset end %s, first cycle out of reset %0d", cycle, end_name(e), first);
+    fork
+      tb_reset_end(e[0], 4);
+    join_none
+    if (e) u_apb_b.transfer_at(first, 1'b1, ADDR_INT_MASK, 32'h5, 4'hF, data, slverr);
+    else u_apb_a.transfer_at(first, 1'b1, ADDR_INT_MASK, 32'h5, 4'hF, data, slverr);
+    expect_that(!slverr, "write in the first cycle after reset answered with pslverr");
+    expect_that(
+        (e ? rst_n_b : rst_n_a) && (e ? u_apb_b.last_access_cycle : u_apb_a.last_access_cycle) == first,
+        "the write did not complete in the first cycle after reset");
+    reg_expect(e, ADDR_INT_MASK, 32'h7, 32'h5, "INT_MASK written in the first cycle after reset");
+
+    // Read in the first cycle after a second reset
+    @(negedge clk);
+    first = cycle + 1 + 3;
+    fork
+      tb_reset_end(e[0], 3);
+    join_none
+    if (e) u_apb_b.transfer_at(first, 1'b0, ADDR_INT_ENABLE, 0, 0, data, slverr);
+    else u_apb_a.transfer_at(first, 1'b0, ADDR_INT_ENABLE, 0, 0, data, slverr);
+    expect_that(!slverr && data == 32'h7, $sformatf(
+                "read in the first cycle after reset: %08h", data));
+    expect_that((e ? u_apb_b.last_access_cycle : u_apb_a.last_access_cycle) == first,
+                "the read did not complete in the first cycle after reset");
+
+    recover_fatal_ends("the link after a reset of one end");
+  end
+
+  // Link reset: the reset cycle and the first cycle after it
+  for (int e = 0; e < 2; e++) begin
+    longint access;
+    wait_cycles(300);
+    reg_write(e, ADDR_INT_MASK, 32'h0);
+    @(negedge clk);
+    access = cycle + 4;
+    $display("[cycle %0d] link reset of end %s in cycle %0d", cycle, end_name(e), access + 1);
+    fork
+      begin
+        while (cycle < access + 1) @(negedge clk);
+        if (e)
+          expect_that(!u_b.s_tx_ready && !u_b.m_phy_tx_valid && !u_b.m_rx_valid,
+                      "end B handshake output high in the link reset cycle");
+        else
+          expect_that(!u_a.s_tx_ready && !u_a.m_phy_tx_valid && !u_a.m_rx_valid,
+                      "end A handshake output high in the link reset cycle");
+      end
+    join_none
+    if (e)
+      u_apb_b.transfer_pair_at(access, 1'b1, ADDR_CTRL, 32'h1, 1'b1, ADDR_INT_MASK, 32'h3, data,
+                               slverr);
+    else
+      u_apb_a.transfer_pair_at(access, 1'b1, ADDR_CTRL, 32'h1, 1'b1, ADDR_INT_MASK, 32'h3, data,
+                               slverr);
+    expect_that(!slverr, "write in the first cycle after a link reset answered with pslverr");
+    reg_expect(e, ADDR_INT_MASK, 32'h7, 32'h3,
+               "INT_MASK written in the first cycle after a link reset");
+    reg_expect(e, ADDR_LINK_STATUS, 32'hFFFF_0020, 32'h0000_0020, "fresh with pointers at zero");
+    wait fork;
+    recover_fatal_ends("the link after a link reset");
+  end
+  wait_quiet_delivery(60000);
+  send_and_settle(40, 40);
+endtask
+
+string reset_request = "";
+int reset_test = 0;
+bit reset_finished = 1'b0;
+
+task automatic run_reset(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "rst_one_end_a": reset_test = 1;
+    "rst_one_end_b": reset_test = 2;
+    "rst_link_reset": reset_test = 3;
+    "rst_first_cycle": reset_test = 4;
+    default: found = 1'b0;
+  endcase
+  if (!found) return;
+  reset_request = name;
+  wait (reset_finished);
+endtask
+
+// Start the requested test
+initial begin
+  wait (reset_test == 1);
+  test_reset_one_end(0);
+  reset_finished = 1'b1;
+end
+
+initial begin
+  wait (reset_test == 2);
+  test_reset_one_end(1);
+  reset_finished = 1'b1;
+end
+
+initial begin
+  wait (reset_test == 3);
+  test_link_reset_one_end();
+  reset_finished = 1'b1;
+end
+
+initial begin
+  wait (reset_test == 4);
+  test_first_cycle();
+  reset_finished = 1'b1;
+end
