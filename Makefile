@@ -2,11 +2,8 @@
 
 SHELL := /bin/bash
 BUILD_DIR ?= build
-FLOW_HOME ?= /opt/orfs/flow
 RTL_FILES := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/tlr.f)
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v
-MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x256.lib \
-              $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x32.lib
 
 .PHONY: all lint lint-verilator lint-slang elab test model synth mutants clean
 
@@ -31,6 +28,8 @@ elab:
 	bash scripts/elab.sh $(BUILD_DIR)/elab
 
 test:
+	python3 dv/tests/check_regs_header.py
+	BUILD_DIR=$(abspath $(BUILD_DIR))/unit_rbuf bash dv/unit/rbuf/run.sh
 	BUILD_DIR=$(abspath $(BUILD_DIR))/tb bash scripts/run_tests.sh
 
 model:

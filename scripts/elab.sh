@@ -3,7 +3,7 @@
 set -euo pipefail
 
 out_dir=${1:-build/elab}
-flow_home=${FLOW_HOME:-/opt/orfs/flow}
+flow_home=${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}
 libs="$flow_home/platforms/asap7/lib/NLDM"
 mkdir -p "$out_dir"
 

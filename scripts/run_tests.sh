@@ -21,7 +21,7 @@ mkdir -p "$log_dir"
 echo "Building testbench in $build_dir"
 if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -O2 \
     --output-split-cfuncs 2000 --top-module tlr_tb -f "$file_list" -LDFLAGS -lz \
-    --Mdir "$build_dir/obj" -o tlr_tb -j 2 >"$log_dir/build.log" 2>&1; then
+    --Mdir "$build_dir/obj" -o tlr_tb -j "${BUILD_JOBS:-2}" >"$log_dir/build.log" 2>&1; then
   tail -n 30 "$log_dir/build.log"
   echo "Build failed, see $log_dir/build.log"
   echo "0 passed, 1 failed"

@@ -4,7 +4,7 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build/synth}
-flow_home=${FLOW_HOME:-/opt/orfs/flow}
+flow_home=${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}
 mkdir -p "$build"
 export TMPDIR=/tmp
 

@@ -4,7 +4,7 @@ set -euo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
-build="${BUILD_DIR:-/work/build/rbuf}"
+build="${BUILD_DIR:-$root/build/unit_rbuf}"
 seeds="${SEEDS:-1 2 3}"
 cycles="${CYCLES:-20000}"
 
