@@ -395,23 +395,33 @@ flit from its peer, and ignores every non-init flit until then. It then sends
 ``phase`` 1. It becomes active once it has sent a phase 1 flit and has received
 either a phase 1 init flit or any good non-init flit from the peer. On becoming
 active it replays from the peer's expected number ``P`` (taken from the last
-accepted init flit), with no retry acknowledge. ``P`` must lie between the oldest
-unacknowledged sequence number and the next number to assign, both included,
-otherwise the end declares fatal.
+accepted init flit), with no retry acknowledge. ``P`` is checked when the init
+flit is accepted: it must lie between the oldest unacknowledged sequence number
+and the next number to assign, both included, otherwise the end declares fatal.
+If an acknowledge received after that has passed ``P``, the replay starts at the
+oldest unacknowledged sequence number instead.
 
 A fresh end ignores a non-fresh init flit. An active end ignores phase 1 init
 flits, because more of them can still be in the channel after the exchange. A
 phase 0 init flit at an active end means the peer has started a new exchange, and
-sends the end back to init. If that flit is fresh and this end has received a
-good non-init flit from the peer since its own reset or link reset, the peer has
-lost its state, and the end declares fatal. If it has not, the end goes back to
-init, sets its own fresh flag again and keeps its buffer.
+sends the end back to init.
+
+A fresh init flit at a non-fresh end means that the peer may have lost its
+state. The end declares fatal (peer reset) if, since its own reset or link
+reset, it has received a good non-init flit from the peer or has sent a protocol
+flit, because the peer may then have delivered flits that it no longer
+remembers. Otherwise nothing can have been delivered, and the end goes back to
+init, sets its own fresh flag again, keeps its buffer and takes the flit as a
+fresh end would. The check applies in init to a fresh flit of either phase and
+in the active state to a fresh phase 0 flit.
 
 A non-fresh exchange that has not finished after ``INIT_TIMEOUT`` cycles counts
 as a failed retrain (see below). A fresh end has no timeout and keeps sending
 until its peer answers. After one end is reset alone, the other end declares
 fatal, and the link comes back once each fatal end has been link reset, in
-either order.
+either order. Software must wait at least one channel delay plus 20 cycles after
+a fatal error before it link resets that end, so that the peer's init flits of
+an earlier exchange have left the channel.
 
 Retry
 -----
@@ -424,7 +434,10 @@ unacknowledged sequence number and its next number to assign (both included,
 otherwise it declares fatal), finishes the flit it is sending, sends a retry
 acknowledge carrying ``E`` and replays every flit from ``E`` up to its last
 assigned number. No new flit is sent during a replay. A retry request that
-arrives during a replay finishes the current flit and rewinds again.
+arrives during a replay finishes the current flit and rewinds again. The replay
+starts at ``E`` even if an acknowledge that arrives before the rewind has freed
+``E``, because no new flit overwrites a freed entry while a rewind is pending or
+a replay runs. The far end discards the duplicates.
 
 The retry ends when flit ``E`` is delivered, or when a good idle flit carries
 ``E`` (the peer has nothing from ``E`` on). A request not yet sent when the retry
@@ -433,8 +446,10 @@ flits are expected and only counted. After it, a bad or unexpected flit means
 the replay was hit, and a new request is sent at once. If no success comes within
 ``RETRY_TIMEOUT`` cycles of a request being sent, the request is sent again.
 After four requests without success the end raises ``phy_retrain_req``. After a
-retrain the retry stays open, the init exchange's replay serves as its next
-request, and its timer starts when the link becomes active. If the retry fails
+retrain the retry stays open and the init exchange's replay serves as its next
+request. When the link becomes active the retry's timer starts and its retry
+acknowledge counts as already seen, so a bad or unexpected flit in that replay
+causes a new request at once. If the retry fails
 again after the second retrain, the end declares fatal. The tries and retrains
 are counted per retry and cleared when a retry succeeds.
 
