@@ -40,6 +40,7 @@ module tlr_csr #(
     input wire [SEQ_W-1:0] rx_expected,
     input wire [SEQ_W-1:0] wr_ptr,
     input wire [SEQ_W-1:0] ack_ptr,
+    input wire             first_pending,
 
     // Events
     input wire             crc_corrected,
@@ -343,6 +344,10 @@ module tlr_csr #(
     end
   end
 
+  // Count an accepted flit that FATAL kept from being written, because it is
+  // lost like the stored ones and the log must name it.
+  wire [SEQ_W-1:0] fatal_wr_ptr = wr_ptr + {{(SEQ_W - 1) {1'b0}}, first_pending};
+
   // Capture the fatal log
   wire fatal_clear = low_byte_write && hit_fatal_log && s_apb_pwdata[LOG_VALID_BIT];
 
@@ -356,7 +361,7 @@ module tlr_csr #(
       fatal_valid_reg <= 1'b1;
       fatal_cause_reg <= fatal_cause;
       fatal_ack_reg   <= ack_ptr;
-      fatal_wr_reg    <= wr_ptr;
+      fatal_wr_reg    <= fatal_wr_ptr;
     end else if (fatal_clear) begin
       fatal_valid_reg <= 1'b0;
       fatal_cause_reg <= {CAUSE_W{1'b0}};

@@ -135,13 +135,25 @@ module tlr_rbuf #(
   wire [COUNT_W-1:0] fifo_count;
   wire fifo_empty;
 
+  // Track a NEW flit with its first beat written and its last beat not yet
+  reg wr_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) wr_open_reg <= 1'b0;
+    else if (wr_en) wr_open_reg <= wr_beat != 2'd3;
+  end
+
+  // Hold the replay off a flit still being written. Only a flit finished
+  // while the link is out of ACTIVE can be written during a replay.
+  wire rd_open_flit = wr_open_reg && (rd_seq_reg == wr_ptr_reg - SEQ_ONE);
+
   // Issue a read only when the FIFO has room for it and every read in flight
   wire [COUNT_W:0] fifo_committed = {1'b0, fifo_count} + {{COUNT_W{1'b0}}, sram_valid_reg} +
       {{COUNT_W{1'b0}}, corr_valid_reg};
   wire fifo_room = fifo_committed < DEPTH_LIMIT;
   wire rd_pending = rd_seq_reg != wr_ptr_reg;
   wire rd_allowed = !stopped_reg || (rd_seq_reg == stop_seq_reg);
-  wire rd_issue = rd_pending && rd_allowed && fifo_room && !wr_en && !halt;
+  wire rd_issue = rd_pending && rd_allowed && fifo_room && !wr_en && !halt && !rd_open_flit;
 
   // Form the word addresses
   wire [ADDR_W-1:0] wr_addr;

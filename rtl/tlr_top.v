@@ -94,6 +94,7 @@ module tlr_top #(
   wire                       tx_boundary;
   wire [          SRC_W-1:0] tx_sel;
   wire                       poison_sent;
+  wire                       first_pending;
 
   // Local retry
   wire                       lrsm_req;
@@ -173,7 +174,8 @@ module tlr_top #(
       .tx_sel        (tx_sel),
       .inject_crc    (inject_crc),
       .crc_injected  (crc_injected),
-      .poison_sent   (poison_sent)
+      .poison_sent   (poison_sent),
+      .first_pending (first_pending)
   );
 
   tlr_rbuf #(
@@ -335,45 +337,46 @@ module tlr_top #(
   tlr_csr #(
       .SEQ_W(SEQ_W)
   ) u_csr (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .s_apb_psel         (s_apb_psel),
-      .s_apb_penable      (s_apb_penable),
-      .s_apb_pwrite       (s_apb_pwrite),
-      .s_apb_paddr        (s_apb_paddr),
-      .s_apb_pwdata       (s_apb_pwdata),
-      .s_apb_pstrb        (s_apb_pstrb),
-      .s_apb_pprot        (s_apb_pprot),
-      .s_apb_prdata       (s_apb_prdata),
-      .s_apb_pready       (s_apb_pready),
-      .s_apb_pslverr      (s_apb_pslverr),
-      .irq                (irq),
-      .link_reset         (link_reset),
-      .retry_timeout      (retry_timeout),
-      .init_timeout       (init_timeout),
-      .inject_crc         (inject_crc),
-      .crc_injected       (crc_injected),
-      .inject_ecc_single  (inject_ecc_single),
-      .inject_ecc_double  (inject_ecc_double),
-      .ecc_injected       (ecc_injected),
-      .link_state         (link_state),
-      .init_fresh         (init_fresh),
-      .retry_open         (retry_open),
-      .phy_retrain_req    (phy_retrain_req),
-      .rx_expected        (rx_expected),
-      .wr_ptr             (wr_ptr),
-      .ack_ptr            (ack_ptr),
-      .crc_corrected      (crc_corrected),
-      .crc_corrected_seq  (crc_corrected_seq),
-      .replay_event       (replay_event),
-      .replay_seq         (replay_seq),
-      .ecc_corrected      (ecc_corrected),
-      .ecc_uncorrectable  (ecc_uncorrectable),
-      .ecc_seq            (ecc_seq),
-      .retrain_event      (retrain_event),
-      .retrain_seq        (rx_expected),
-      .fatal_event        (fatal_event),
-      .fatal_cause        (fatal_cause)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_pstrb      (s_apb_pstrb),
+      .s_apb_pprot      (s_apb_pprot),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .irq              (irq),
+      .link_reset       (link_reset),
+      .retry_timeout    (retry_timeout),
+      .init_timeout     (init_timeout),
+      .inject_crc       (inject_crc),
+      .crc_injected     (crc_injected),
+      .inject_ecc_single(inject_ecc_single),
+      .inject_ecc_double(inject_ecc_double),
+      .ecc_injected     (ecc_injected),
+      .link_state       (link_state),
+      .init_fresh       (init_fresh),
+      .retry_open       (retry_open),
+      .phy_retrain_req  (phy_retrain_req),
+      .rx_expected      (rx_expected),
+      .wr_ptr           (wr_ptr),
+      .ack_ptr          (ack_ptr),
+      .first_pending    (first_pending),
+      .crc_corrected    (crc_corrected),
+      .crc_corrected_seq(crc_corrected_seq),
+      .replay_event     (replay_event),
+      .replay_seq       (replay_seq),
+      .ecc_corrected    (ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .ecc_seq          (ecc_seq),
+      .retrain_event    (retrain_event),
+      .retrain_seq      (rx_expected),
+      .fatal_event      (fatal_event),
+      .fatal_cause      (fatal_cause)
   );
 
 endmodule

@@ -61,7 +61,10 @@ module tlr_tx #(
     // Injection and uncorrectable replay
     input  wire inject_crc,
     output wire crc_injected,
-    output wire poison_sent
+    output wire poison_sent,
+
+    // Accepted flit still without a sequence number
+    output wire first_pending
 );
 
   // The shared include also carries register map constants unused here.
@@ -155,9 +158,16 @@ module tlr_tx #(
   wire head_drain = head_valid_reg && !head_sendable && head_is_new && !head_last && !link_fatal;
   wire head_cut = head_valid_reg && !head_sendable && !head_drain;
 
+  // Start a first beat that missed the last boundary as a NEW flit once the
+  // link is out of ACTIVE, because it has been accepted and its remaining
+  // beats must be taken and stored. This goes ahead of the INIT boundary.
+  wire head_free = !head_valid_reg || head_cut;
+  wire drain_start = !link_active && !link_fatal && head_free && new_valid && new_first;
+
   // Advance the head
   wire head_to_out = head_valid_reg && head_sendable && !out_stall && (head_last || follow_valid);
-  wire boundary = link_open && (!head_valid_reg || (head_to_out && head_last));
+  wire boundary = link_open && !drain_start && (!head_valid_reg || (head_to_out && head_last));
+  wire head_start = boundary || drain_start;
   wire head_follow = head_valid_reg && !head_last && follow_valid &&
       ((head_sendable && !out_stall) || head_drain);
 
@@ -183,13 +193,14 @@ module tlr_tx #(
   assign tx_sel = choice;
   assign crc_injected = boundary && choose_protocol && inject_crc;
 
-  // Stamp the header of the chosen flit
+  // Stamp the header of the flit entering the head
+  wire [SRC_W-1:0] start_src = drain_start ? SRC_NEW : choice;
   reg [HDR_TYPE_W-1:0] stamp_type;
   reg [HDR_FIELD_W-1:0] stamp_seq;
   wire [SEQ_W-1:0] ack_seq = rx_expected - SEQ_ONE;
 
   always @(*) begin
-    case (choice)
+    case (start_src)
       SRC_INIT: begin
         stamp_type = TYPE_INIT;
         stamp_seq  = seq_field(rx_expected);
@@ -217,8 +228,9 @@ module tlr_tx #(
     endcase
   end
 
-  wire stamp_fresh = link_init && init_fresh;
-  wire stamp_phase = link_init && init_phase;
+  wire stamp_init = start_src == SRC_INIT;
+  wire stamp_fresh = stamp_init && init_fresh;
+  wire stamp_phase = stamp_init && init_phase;
   wire [HDR_W-1:0] header = {
     {(HDR_W - HDR_FLAG_LSB) {1'b0}},
     stamp_phase,
@@ -230,17 +242,17 @@ module tlr_tx #(
   };
 
   // Select the beat entering the head
-  wire load_new = boundary ? choose_new : head_is_new;
-  wire load_replay = boundary ? choose_replay : head_is_replay;
+  wire load_new = head_start ? (choose_new || drain_start) : head_is_new;
+  wire load_replay = head_start ? choose_replay : head_is_replay;
   wire [BEAT_W-1:0] load_body = load_new ? new_data : (load_replay ? replay_data : {BEAT_W{1'b0}});
-  wire [BEAT_W-1:0] load_data = boundary ? {load_body[BEAT_W-1:HDR_W], header} : load_body;
-  wire new_used = load_new && (boundary || head_follow);
+  wire [BEAT_W-1:0] load_data = head_start ? {load_body[BEAT_W-1:HDR_W], header} : load_body;
+  wire new_used = load_new && (head_start || head_follow);
 
-  assign replay_pop = load_replay && (boundary || head_follow);
+  assign replay_pop = load_replay && (head_start || head_follow);
 
   // Predict the head for the ready flop
-  wire head_valid_next = boundary || head_follow || (head_valid_reg && !head_cut);
-  wire [BEAT_IDX_W-1:0] head_beat_next = boundary ? {BEAT_IDX_W{1'b0}} :
+  wire head_valid_next = head_start || head_follow || (head_valid_reg && !head_cut);
+  wire [BEAT_IDX_W-1:0] head_beat_next = head_start ? {BEAT_IDX_W{1'b0}} :
       (head_follow ? head_beat_reg + BEAT_ONE : head_beat_reg);
 
   // Offer ready for beats 1 to 3 of a flit under way, for a first beat that
@@ -287,9 +299,9 @@ module tlr_tx #(
     end else begin
       head_valid_reg <= head_valid_next;
       head_beat_reg  <= head_beat_next;
-      head_fresh_reg <= boundary || head_follow;
-      if (boundary) begin
-        head_src_reg <= choice;
+      head_fresh_reg <= head_start || head_follow;
+      if (head_start) begin
+        head_src_reg <= start_src;
         head_inject_reg <= crc_injected;
         head_poison_reg <= choose_replay && replay_poison;
       end else if (head_follow && head_is_replay) begin
@@ -299,7 +311,7 @@ module tlr_tx #(
   end
 
   always @(posedge clk) begin
-    if (boundary || head_follow) head_data_reg <= load_data;
+    if (head_start || head_follow) head_data_reg <= load_data;
   end
 
   // Write NEW beats to the buffer in their first head cycle
@@ -314,6 +326,11 @@ module tlr_tx #(
         head_data_reg[ACK_FIELD_MSB:ACK_FIELD_LSB],
     head_data_reg[ACK_FIELD_LSB-1:0]
   };
+
+  // Flag a first beat that is accepted but not yet written, so that the
+  // fatal log still counts it when FATAL blocks the write.
+  assign first_pending = (skid_valid_reg && skid_first_reg) ||
+      (head_valid_reg && head_fresh_reg && head_is_new && head_first);
 
   // Run the CRC between head and output
   wire [CRC_W-1:0] crc_in = head_first ? CRC_START : crc_reg;

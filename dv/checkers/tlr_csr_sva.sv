@@ -25,6 +25,7 @@ module tlr_csr_sva #(
     input wire [      3:0] fatal_cause,
     input wire [SEQ_W-1:0] ack_ptr,
     input wire [SEQ_W-1:0] wr_ptr,
+    input wire             first_pending,
 
     input wire [      2:0] int_status_reg,
     input wire [      2:0] int_mask_reg,
@@ -55,7 +56,8 @@ module tlr_csr_sva #(
   wire [35:0] write_data = {s_apb_pwdata, s_apb_pstrb};
   wire [CLASS_W+SEQ_W-1:0] first_log = {first_class_reg, first_seq_reg};
   wire [CAUSE_W+2*SEQ_W-1:0] fatal_log = {fatal_cause_reg, fatal_ack_reg, fatal_wr_reg};
-  wire [CAUSE_W+2*SEQ_W-1:0] fatal_source = {fatal_cause, ack_ptr, wr_ptr};
+  wire [SEQ_W-1:0] logged_wr_ptr = wr_ptr + {{(SEQ_W - 1) {1'b0}}, first_pending};
+  wire [CAUSE_W+2*SEQ_W-1:0] fatal_source = {fatal_cause, ack_ptr, logged_wr_ptr};
 
   // Decode log clears and control writes from the bus
   wire first_clear = write_access && (s_apb_paddr == REG_FIRST_ERR) && s_apb_pstrb[0] &&

@@ -41,10 +41,12 @@ module tlr_tx_sva #(
     input wire       inject_crc,
     input wire       crc_injected,
     input wire       poison_sent,
+    input wire       first_pending,
 
-    // Skid register inside the unit
+    // Skid and head registers inside the unit
     input wire skid_valid_reg,
-    input wire skid_first_reg
+    input wire skid_first_reg,
+    input wire head_valid_reg
 );
 
   `include "tlr_defs.vh"
@@ -217,6 +219,16 @@ module tlr_tx_sva #(
   assert property (link_init && m_phy_tx_valid |-> (m_phy_tx_sof ? m_phy_tx_data[3:0] : sent_type) ==
       TYPE_INIT)
   else $error("non-init beat sent in INIT");
+
+  // First beat caught by a link change
+  a_drain_first :
+  assert property (!link_active && !link_fatal && skid_valid_reg && skid_first_reg &&
+      (!head_valid_reg || !link_init) |=> buf_wr_first || link_fatal)
+  else $error("accepted first beat left in the skid outside ACTIVE");
+
+  a_accept_flagged :
+  assert property (in_take && pack_first && s_tx_sof |=> first_pending)
+  else $error("accepted first beat neither written nor flagged");
 
   a_fatal_closed :
   assert property (link_fatal |-> !s_tx_ready && !buf_wr_en)

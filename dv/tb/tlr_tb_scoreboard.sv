@@ -124,7 +124,7 @@ module tlr_tb_scoreboard #(
     cycle++;
 
     // Record sender flits
-    if (sender_clear) flush();
+    // A beat accepted in the cycle of a clear is dropped by it, so flush after recording.
     if (accept_valid) begin
       if (accept_first) begin
         entry.seq = accept_seq;
@@ -137,6 +137,7 @@ module tlr_tb_scoreboard #(
       end
       if (expected.size() > 0) expected[$].data[512*accept_index+:512] = accept_data;
     end
+    if (sender_clear) flush();
 
     // Note the first damaged copy of an undelivered flit
     if (bad_copy) begin
