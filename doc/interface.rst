@@ -395,11 +395,12 @@ flit from its peer, and ignores every non-init flit until then. It then sends
 ``phase`` 1. It becomes active once it has sent a phase 1 flit and has received
 either a phase 1 init flit or any good non-init flit from the peer. On becoming
 active it replays from the peer's expected number ``P`` (taken from the last
-accepted init flit), with no retry acknowledge. ``P`` is checked when the init
-flit is accepted: it must lie between the oldest unacknowledged sequence number
-and the next number to assign, both included, otherwise the end declares fatal.
-If an acknowledge received after that has passed ``P``, the replay starts at the
-oldest unacknowledged sequence number instead.
+accepted init flit), with no retry acknowledge. ``P`` normally lies between the
+oldest unacknowledged sequence number and the next number to assign, both
+included. An acknowledge received after the init flit can have passed ``P``
+(``P`` is then at most ``WINDOW`` behind the oldest unacknowledged number), and
+the replay then starts at the oldest unacknowledged number instead. Any other
+``P`` is outside the window, and the end declares fatal.
 
 A fresh end ignores a non-fresh init flit. An active end ignores phase 1 init
 flits, because more of them can still be in the channel after the exchange. A
@@ -476,9 +477,10 @@ Errors and their outcomes
      - ``CNT_ECC_CORR`` (once per word)
      - low
    * - Uncorrectable upset in a replayed word
-     - The word is never sent. It goes out as zeros, its flit's CRC is
-       inverted, no further flit is replayed, and the end declares fatal when
-       that flit has been sent.
+     - The word is never sent. The whole beat that holds it goes out as zeros
+       (with the current acknowledge stamped into the header if it is the first
+       beat), its flit's CRC is inverted, no further flit is replayed, and the
+       end declares fatal when that flit has been sent.
      - ``CNT_ECC_UNCORR`` (once per word)
      - high
    * - Four failed requests of one retry, or a non-fresh init timeout

@@ -27,12 +27,17 @@ run_one() {
 
   # Apply the fault to the copy only
   local target=$work/src/$file
-  local current
-  current=$(sed -n "${line}p" "$target" | sed 's/^[[:space:]]*//')
-  if [ "$current" != "$old" ]; then
+  # Follow a line that moved: take the match nearest to the drawn number
+  local found
+  found=$(awk -v old="$old" -v want="$line" '
+    { text = $0; sub(/^[[:space:]]+/, "", text) }
+    text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = NR } }
+    END { if (at) print at }' "$target")
+  if [ -z "$found" ]; then
     echo "$id LINE_GONE $file:$line"
     return
   fi
+  line=$found
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
     'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' "$target"
 

@@ -172,7 +172,9 @@ module tlr_tx_sva #(
   wire [SEQ_W-1:0] sent_seq = m_phy_tx_data[HDR_SEQ_LSB+:SEQ_W];
   wire [SEQ_W-1:0] sent_ack = m_phy_tx_data[HDR_ACK_LSB+:SEQ_W];
   wire sent_ack_valid = m_phy_tx_data[HDR_ACK_VALID_BIT];
-  wire sent_control = (m_phy_tx_sof ? m_phy_tx_data[3:0] : sent_type) != TYPE_PROTOCOL;
+  // A replayed flit whose first beat was uncorrectable goes out with type 0 and is not control
+  wire [3:0] sent_type_now = m_phy_tx_sof ? m_phy_tx_data[3:0] : sent_type;
+  wire sent_control = sent_type_now inside {TYPE_IDLE, TYPE_RETRY_REQ, TYPE_RETRY_ACK, TYPE_INIT};
 
   // Ports closed in reset
   a_reset_quiet :

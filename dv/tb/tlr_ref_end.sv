@@ -71,6 +71,7 @@ module tlr_ref_end #(
   // An idle header can be stamped before the flit accepted next to it is
   // counted, so its seq may trail the model's next number by this many.
   localparam int STAMP_SLACK = 2;
+  localparam bit [63:0] ACK_FIELDS = 64'h1F_F000;
 
   int errors = 0;
   string first_error = "";
@@ -98,8 +99,14 @@ module tlr_ref_end #(
   bit [7:0] first_unsent = '0;
   int type_count[8];
   bit allow_zero_lanes = 1'b0;
+  bit [7:0] uncorrectable_seq = '0;
+  int uncorrectable_beat = 0;
+  int uncorrectable_lane = 0;
   int zero_lanes = 0;
   bit sent_zeroed = 1'b0;
+  bit sent_replay = 1'b0;
+  bit zeroed_flit_done = 1'b0;
+  bit [7:0] replay_next = '0;
   longint new_sent = 0;
   longint replayed = 0;
 
@@ -159,6 +166,21 @@ module tlr_ref_end #(
     return fill_slots == 0 ? 0.0 : 100.0 * real'(fill_protocol) / real'(fill_slots);
   endfunction
 
+  // Allow one stored word of a flit to go out as zeros when it is next replayed
+  function automatic void expect_uncorrectable(int seq, int beat, int lane);
+    allow_zero_lanes   = 1'b1;
+    uncorrectable_seq  = 8'(seq);
+    uncorrectable_beat = beat;
+    uncorrectable_lane = lane;
+    $display("[cycle %0d] %s: word %0d of beat %0d of flit %0d may be uncorrectable", cycle, NAME,
+             lane, beat, seq);
+  endfunction
+
+  // Tell whether a protocol flit with this seq would be a replay
+  function automatic bit is_replay(bit [7:0] seq);
+    return int'(8'(seq - first_unsent)) >= WINDOW;
+  endfunction
+
   // Return the link state to its reset values
   function automatic void clear_state();
     tx_expect_sof = 1'b1;
@@ -168,6 +190,8 @@ module tlr_ref_end #(
     accepted_since_clear = 0;
     first_unsent = '0;
     sent_in_flit = 1'b0;
+    sent_zeroed = 1'b0;
+    zeroed_flit_done = 1'b0;
     rx_in_flit = 1'b0;
     rx_expected = '0;
     delivered_any = 1'b0;
@@ -227,6 +251,18 @@ module tlr_ref_end #(
     else tx_beat++;
   endfunction
 
+  // Check the acknowledge stamped into a header
+  function automatic void check_ack(bit [31:0] header);
+    bit [7:0] ack;
+    ack = header[19:12];
+    if (header[20]) begin
+      if (!delivered_any) fail($sformatf("ack_valid set with nothing delivered (ack %0d)", ack));
+      else if (int'(8'(rx_expected - 8'd1 - ack)) >= WINDOW)
+        fail($sformatf(
+             "ack %0d acknowledges past the last delivered flit %0d", ack, 8'(rx_expected - 8'd1)));
+    end
+  endfunction
+
   // Check the header of a flit leaving on m_phy_tx
   function automatic void check_header(bit [31:0] header);
     int type_code;
@@ -242,12 +278,7 @@ module tlr_ref_end #(
       fail($sformatf("reserved type %0d sent", type_code));
     if (type_code != TYPE_INIT && header[22:21] != 0)
       fail($sformatf("fresh or phase set in a type %0d flit", type_code));
-    if (header[20]) begin
-      if (!delivered_any) fail($sformatf("ack_valid set with nothing delivered (ack %0d)", ack));
-      else if (int'(8'(rx_expected - 8'd1 - ack)) >= WINDOW)
-        fail($sformatf(
-             "ack %0d acknowledges past the last delivered flit %0d", ack, 8'(rx_expected - 8'd1)));
-    end
+    check_ack(header);
     type_count[type_code[2:0]]++;
 
     case (type_code)
@@ -263,6 +294,7 @@ module tlr_ref_end #(
           fail($sformatf("protocol flit seq %0d sent ahead of unsent seq %0d", seq, first_unsent));
         end else begin
           replayed++;
+          replay_next = seq + 8'd1;
         end
       end
       TYPE_IDLE: begin
@@ -276,6 +308,7 @@ module tlr_ref_end #(
           fail($sformatf("retry request for %0d carries ack %0d", seq, ack));
       end
       TYPE_RETRY_ACK: begin
+        replay_next = seq;
         if (int'(8'(wr_ptr - seq)) > WINDOW)
           fail($sformatf("retry acknowledge for %0d outside the window (wr_ptr %0d)", seq, wr_ptr));
       end
@@ -310,16 +343,32 @@ module tlr_ref_end #(
     taken = m_phy_tx_valid && m_phy_tx_ready;
     if (!taken) return;
     if (m_phy_tx_sof) begin
+      if (zeroed_flit_done) fail("flit sent after the flit with an uncorrectable word");
       header = m_phy_tx_data[31:0];
       sent_type = header[3:0];
       sent_seq = header[11:4];
       sent_in_flit = 1'b1;
       sent_beat = 0;
+      sent_zeroed = 1'b0;
 
-      // An uncorrectable word can zero the header lane, so such a flit is only counted
-      sent_zeroed = allow_zero_lanes && header[3:0] == 0;
-      if (sent_zeroed) zero_lanes++;
-      else check_header(header);
+      // Take a zero header as the replayed flit whose header word is uncorrectable. The
+      // acknowledge is stamped at sending, so bits 20:12 may still be set.
+      if (allow_zero_lanes && uncorrectable_beat == 0 && uncorrectable_lane == 0 &&
+          (m_phy_tx_data[63:0] & ~ACK_FIELDS) == 0 && replay_next == uncorrectable_seq &&
+          is_replay(
+              uncorrectable_seq
+          )) begin
+        sent_type = TYPE_PROTOCOL;
+        sent_seq = uncorrectable_seq;
+        sent_replay = 1'b1;
+        check_ack(header);
+        type_count[TYPE_PROTOCOL]++;
+        replayed++;
+        replay_next = uncorrectable_seq + 8'd1;
+      end else begin
+        sent_replay = sent_type == TYPE_PROTOCOL && is_replay(sent_seq);
+        check_header(header);
+      end
       if (sent_type == TYPE_INIT) active = 1'b0;
       else if (sent_type >= TYPE_PROTOCOL && sent_type < TYPE_INIT) active = 1'b1;
       if (measure_fill && active && peer_active) begin
@@ -330,9 +379,29 @@ module tlr_ref_end #(
       fail("m_phy_tx beat without a start mark where a flit must begin");
       return;
     end
+    sent_flit[512*sent_beat+:512] = m_phy_tx_data;
     check_payload(m_phy_tx_data, sent_beat);
-    if (sent_beat == 3) sent_in_flit = 1'b0;
-    else sent_beat++;
+    if (sent_beat == 3) begin
+      sent_in_flit = 1'b0;
+      if (sent_zeroed) check_zeroed_crc();
+    end else begin
+      sent_beat++;
+    end
+  endfunction
+
+  // Expect an inverted CRC on the flit that carried the zeroed word, and nothing after it
+  function automatic void check_zeroed_crc();
+    bit [31:0] expected;
+    expected = ~tlr_crc32(sent_flit, 252);
+    if (sent_flit[2047-:32] != expected)
+      fail($sformatf(
+           "flit %0d with a zeroed word carries CRC %08h, inverted zlib CRC %08h",
+           sent_seq,
+           sent_flit[2047-:32],
+           expected
+           ));
+    allow_zero_lanes = 1'b0;
+    zeroed_flit_done = 1'b1;
   endfunction
 
   // Check payload bytes 4 to 251 of a beat on m_phy_tx
@@ -340,30 +409,49 @@ module tlr_ref_end #(
     bit [511:0] expected;
     bit [511:0] mask;
     bit [511:0] differ;
-    if (sent_zeroed) return;
+    bit [511:0] zero_mask;
+    int lane;
     mask = '1;
     if (beat == 0) mask[31:0] = '0;
     if (beat == 3) mask[511:480] = '0;
     expected = sent_type == TYPE_PROTOCOL ? stored[sent_seq][512*beat+:512] : '0;
-    differ   = (data ^ expected) & mask;
+    differ = (data ^ expected) & mask;
 
-    // Accept a replayed lane sent as zeros after an uncorrectable upset
-    if (allow_zero_lanes && sent_type == TYPE_PROTOCOL) begin
-      for (int lane = 0; lane < 8; lane++) begin
-        if (data[64*lane+:64] == 0 && differ[64*lane+:64] != 0) begin
-          differ[64*lane+:64] = '0;
-          zero_lanes++;
-        end
+    // Accept the declared uncorrectable word of a replayed copy sent as zeros, alone or with
+    // the rest of its beat
+    lane = uncorrectable_lane;
+    zero_mask = mask;
+    if (beat == 0) zero_mask[63:0] = ~ACK_FIELDS;
+    if (allow_zero_lanes && sent_replay && sent_seq == uncorrectable_seq &&
+        beat == uncorrectable_beat && (data[64*lane+:64] & zero_mask[64*lane+:64]) == 0 &&
+        (expected[64*lane+:64] & mask[64*lane+:64]) != 0) begin
+      if ((data & zero_mask) == 0) begin
+        differ = '0;
+        zero_lanes += 8;
+      end else begin
+        differ[64*lane+:64] = '0;
+        zero_lanes++;
       end
+      sent_zeroed = 1'b1;
     end
-    if (differ != 0)
+    if (differ != 0) begin
+      bit [7:0] lanes_differ;
+      bit [7:0] lanes_zero;
+      for (int i = 0; i < 8; i++) begin
+        lanes_differ[i] = differ[64*i+:64] != 0;
+        lanes_zero[i]   = data[64*i+:64] == 0;
+      end
       fail($sformatf(
-           "type %0d flit seq %0d beat %0d payload differs from %s",
+           "type %0d flit seq %0d beat %0d payload differs from %s (lanes %08b, zero lanes %08b%s)",
            sent_type,
            sent_seq,
            beat,
-           sent_type == TYPE_PROTOCOL ? "the accepted flit" : "zero"
+           sent_type == TYPE_PROTOCOL ? "the accepted flit" : "zero",
+           lanes_differ,
+           lanes_zero,
+           sent_replay ? ", replayed" : ""
            ));
+    end
   endfunction
 
   // Apply an acknowledge heard from the peer

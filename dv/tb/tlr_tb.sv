@@ -644,6 +644,7 @@ module tlr_tb;
   `include "tests_csr.svh"
   `include "tests_reset.svh"
   `include "tests_framing.svh"
+  `include "tests_cases.svh"
 
   // Run the test named by +TEST
   initial begin
@@ -657,6 +658,7 @@ module tlr_tb;
     if (!found) run_csr(test_name, found);
     if (!found) run_reset(test_name, found);
     if (!found) run_framing(test_name, found);
+    if (!found) run_cases(test_name, found);
     if (!found) tb_fail({"unknown test ", test_name});
     end_test();
   end

@@ -23,6 +23,12 @@ module tlr_tb_crc #(
   int cut = 0;
   bit allow_inverted = 1'b0;
 
+  // One flit with a zeroed uncorrectable word may carry an inverted CRC
+  bit allow_zeroed = 1'b0;
+  bit [7:0] zeroed_seq = '0;
+  int zeroed_beat = 0;
+  int zeroed_lane = 0;
+
   bit [2047:0] flit;
   int beat = 0;
   bit in_flit = 1'b0;
@@ -32,6 +38,25 @@ module tlr_tb_crc #(
     $display("[cycle %0d] ERROR %s: %s", cycle, NAME, message);
     if (errors == 0) first_error = {NAME, ": ", message};
     errors++;
+  endfunction
+
+  function automatic void expect_uncorrectable(int seq, int beat, int lane);
+    allow_zeroed = 1'b1;
+    zeroed_seq   = 8'(seq);
+    zeroed_beat  = beat;
+    zeroed_lane  = lane;
+  endfunction
+
+  // Match the flit that carries the declared zeroed word
+  function automatic bit zeroed_flit();
+    bit header_zero;
+    header_zero = zeroed_beat == 0 && zeroed_lane == 0;
+
+    // Leave out the acknowledge stamped into a zeroed header word
+    if (!allow_zeroed || (flit[512*zeroed_beat+64*zeroed_lane+:64] &
+                          (header_zero ? ~64'h1F_F000 : ~64'h0)) != 0)
+      return 1'b0;
+    return header_zero || (flit[3:0] == 4'd1 && flit[11:4] == zeroed_seq);
   endfunction
 
   // Check one whole flit against zlib
@@ -44,6 +69,10 @@ module tlr_tb_crc #(
     if (carried == expected) return;
     if (carried == ~expected) begin
       inverted++;
+      if (zeroed_flit()) begin
+        allow_zeroed = 1'b0;
+        return;
+      end
       if (!allow_inverted)
         fail($sformatf("flit type %0d seq %0d carries an inverted CRC", flit[3:0], flit[11:4]));
       return;

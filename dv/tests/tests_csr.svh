@@ -292,6 +292,8 @@ task automatic inject_crc(input int e, output int seq);
     while (u_agent_b.received_count == previous) @(posedge clk);
   end
   wait_cycles(300);
+  u_crc_phy_tx_a.allow_inverted = 1'b0;
+  u_crc_phy_tx_b.allow_inverted = 1'b0;
 endtask
 
 // Corrupt the next new flit of A in the channel so that it is replayed from the buffer
@@ -368,8 +370,8 @@ task automatic test_csr_ecc_double();
   send_and_settle(10, 10);
   reg_write(0, ADDR_CTRL, 32'hC);
   reg_expect(0, ADDR_CTRL, 32'hC, 32'hC, "both ECC injection bits set");
-  u_crc_phy_tx_a.allow_inverted = 1'b1;
   seq = u_ref_a.wr_ptr;
+  allow_uncorrectable(0, seq, 0, 0);
   u_chan_ab.corrupt_seq(seq);
   u_agent_a.start_random(1, 1'b1);
   wait_state(0, STATE_FATAL, 3000, "the replayed double error");
@@ -417,8 +419,8 @@ task automatic test_csr_logs();
 
   $display("[cycle %0d] fatal log", cycle);
   reg_write(0, ADDR_CTRL, 32'h8);
-  u_crc_phy_tx_a.allow_inverted = 1'b1;
   seq = u_ref_a.wr_ptr;
+  allow_uncorrectable(0, seq, 0, 0);
   u_chan_ab.corrupt_seq(seq);
   u_agent_a.start_random(1, 1'b1);
   wait_state(0, STATE_FATAL, 3000, "the first fatal error");
@@ -439,6 +441,7 @@ task automatic test_csr_logs();
   // A second fatal error does not overwrite the held log
   reg_write(0, ADDR_CTRL, 32'h8);
   seq = u_ref_a.wr_ptr;
+  allow_uncorrectable(0, seq, 0, 0);
   u_chan_ab.corrupt_seq(seq);
   u_agent_a.start_random(1, 1'b1);
   wait_state(0, STATE_FATAL, 3000, "the second fatal error");
@@ -500,8 +503,8 @@ task automatic test_csr_irq();
   reg_write(0, ADDR_INT_ENABLE, 32'h4);
   reg_write(0, ADDR_INT_MASK, 32'h4);
   reg_write(0, ADDR_CTRL, 32'h8);
-  u_crc_phy_tx_a.allow_inverted = 1'b1;
   seq = u_ref_a.wr_ptr;
+  allow_uncorrectable(0, seq, 0, 0);
   u_chan_ab.corrupt_seq(seq);
   u_agent_a.start_random(1, 1'b1);
   wait_state(0, STATE_FATAL, 3000, "the fatal error");

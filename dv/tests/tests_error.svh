@@ -65,6 +65,8 @@ int damage_seen_ba = 0;
 bit fill_enable = 1'b0;
 longint fill_slots = 0;
 longint fill_protocol = 0;
+longint fill_end_slots[2];
+longint fill_end_protocol[2];
 
 longint watch_cycle = 0;
 
@@ -104,7 +106,11 @@ function automatic void watch_take(int e, int side, bit sof, logic [511:0] data)
 
   if (side == SIDE_TX && fill_enable) begin
     fill_slots++;
-    if (type_code == FLIT_PROTOCOL) fill_protocol++;
+    fill_end_slots[e]++;
+    if (type_code == FLIT_PROTOCOL) begin
+      fill_protocol++;
+      fill_end_protocol[e]++;
+    end
   end
   if (side == SIDE_DELIVER) close_recovery(e, watch_header[e][side][11:4]);
 endfunction
@@ -294,6 +300,17 @@ function automatic void expect_fatal_log(int e, logic [31:0] log);
   expect_that(ok, $sformatf("end %s FATAL_LOG %08h: %s", end_name(e), log, why));
 endfunction
 
+// Let the models see one stored word of an end go out as zeros with an inverted CRC
+function automatic void allow_uncorrectable(int e, int seq, int beat, int lane);
+  if (e) begin
+    u_ref_b.expect_uncorrectable(seq, beat, lane);
+    u_crc_phy_tx_b.expect_uncorrectable(seq, beat, lane);
+  end else begin
+    u_ref_a.expect_uncorrectable(seq, beat, lane);
+    u_crc_phy_tx_a.expect_uncorrectable(seq, beat, lane);
+  end
+endfunction
+
 // Set both ends' retry timeout
 task automatic set_retry_timeout(input int cycles);
   reg_write(0, ADDR_RETRY_TIMEOUT, cycles);
@@ -351,6 +368,7 @@ endtask
 // Random errors in both directions
 task automatic test_random(input string name, input int flits, input bit check_fill);
   int percent_x10;
+  int end_percent_x10[2];
   if (u_chan_ab.error_ppm == 0 && u_chan_ab.burst_ppm == 0 && u_chan_ab.drop_ppm == 0) begin
     u_chan_ab.error_ppm = 1000;
     u_chan_ba.error_ppm = 1000;
@@ -360,6 +378,10 @@ task automatic test_random(input string name, input int flits, input bit check_f
   error_bring_up();
   fill_slots = 0;
   fill_protocol = 0;
+  for (int e = 0; e < 2; e++) begin
+    fill_end_slots[e] = 0;
+    fill_end_protocol[e] = 0;
+  end
   fill_enable = 1'b1;
   u_agent_a.start_random(flits, 1'b1);
   u_agent_b.start_random(flits, 1'b1);
@@ -382,6 +404,24 @@ task automatic test_random(input string name, input int flits, input bit check_f
     expect_that(
         percent_x10 >= FILL_TARGET_PERCENT * 10, $sformatf(
         "fill %0d.%0d%% below %0d%%", percent_x10 / 10, percent_x10 % 10, FILL_TARGET_PERCENT));
+
+  // Hold each direction to the target on its own
+  for (int e = 0; e < 2; e++) begin
+    end_percent_x10[e] = fill_end_slots[e] > 0 ?
+        int'(fill_end_protocol[e] * 1000 / fill_end_slots[e]) : 0;
+    $display("%s: fill from end %s %0d.%0d%% over %0d slots", name, end_name(e),
+             end_percent_x10[e] / 10, end_percent_x10[e] % 10, fill_end_slots[e]);
+    if (check_fill)
+      expect_that(end_percent_x10[e] >= FILL_TARGET_PERCENT * 10, $sformatf(
+                  "fill from end %s %0d.%0d%% below %0d%%",
+                  end_name(
+                      e
+                  ),
+                  end_percent_x10[e] / 10,
+                  end_percent_x10[e] % 10,
+                  FILL_TARGET_PERCENT
+                  ));
+  end
   expect_that(recovery_clean_samples > 0, "no single-error recovery was measured");
   expect_that(recovery_clean_max <= RECOVERY_TARGET, $sformatf(
               "retry recovery %0d cycles over %0d", recovery_clean_max, RECOVERY_TARGET));
@@ -785,7 +825,7 @@ task automatic test_ecc_double();
 
   // Flip two bits of one lane of beat 2 in the stored copy
   $display("[%0t] flip two stored bits of flit %0d", $time, seq);
-  u_crc_phy_tx_a.allow_inverted = 1'b1;
+  allow_uncorrectable(0, seq, 2, 3);
   flip_stored_bit(1'b0, {seq[5:0], 2'd2}, 64 * 3 + 5);
   flip_stored_bit(1'b0, {seq[5:0], 2'd2}, 64 * 3 + 40);
   wait_state(0, STATE_FATAL, 3000, "the double-bit upset");
