@@ -59,6 +59,7 @@ module tlr_init #(
   reg peer_ready_reg;
   reg peer_ready_next;
   reg peer_heard_reg;
+  reg sent_new_reg;
   reg [SEQ_W-1:0] peer_seq_reg;
   reg [SEQ_W-1:0] peer_seq_next;
   reg [INIT_TIMEOUT_W-1:0] timer_reg;
@@ -75,7 +76,12 @@ module tlr_init #(
   // Screen the peer's init flits
   wire init_accept = rx_init && !(fresh_reg && !rx_fresh);
   wire active_restart = in_active && rx_init && !rx_phase;
-  wire peer_reset_fatal = active_restart && rx_fresh && peer_heard_reg;
+
+  // Check a fresh init flit at a non-fresh end
+  wire peer_fresh = rx_init && rx_fresh && !fresh_reg && (in_init || active_restart);
+  wire peer_committed = peer_heard_reg || sent_new_reg;
+  wire peer_reset_fatal = peer_fresh && peer_committed;
+  wire refresh = peer_fresh && !peer_committed;
 
   // Check phase 1 both ways
   wire phase1_send = tx_boundary && (tx_sel == SRC_INIT) && phase_reg;
@@ -139,6 +145,9 @@ module tlr_init #(
           if (phy_retrain_req) begin
             state_next = LINK_RETRAIN;
           end else begin
+            if (refresh) begin
+              fresh_next = 1'b1;
+            end
             if (init_accept) begin
               phase_next = 1'b1;
               peer_seq_next = rx_seq;
@@ -161,14 +170,13 @@ module tlr_init #(
             state_next = LINK_RETRAIN;
           end else if (active_restart) begin
             // The peer has started a new exchange and has already been heard,
-            // so this end restarts in phase 1. A fresh peer that sent nothing
-            // else makes this end fresh again and keeps its buffer.
+            // so this end restarts in phase 1.
             state_next = LINK_INIT;
             phase_next = 1'b1;
             phase1_sent_next = 1'b0;
             peer_ready_next = 1'b0;
             peer_seq_next = rx_seq;
-            if (rx_fresh) begin
+            if (refresh) begin
               fresh_next = 1'b1;
             end
           end
@@ -216,6 +224,15 @@ module tlr_init #(
       peer_heard_reg <= 1'b0;
     end else if (rx_noninit) begin
       peer_heard_reg <= 1'b1;
+    end
+  end
+
+  // Track protocol flits sent to the peer
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      sent_new_reg <= 1'b0;
+    end else if (tx_boundary && (tx_sel == SRC_NEW)) begin
+      sent_new_reg <= 1'b1;
     end
   end
 

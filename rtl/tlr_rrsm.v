@@ -2,9 +2,7 @@
 
 module tlr_rrsm #(
     parameter SEQ_W  = 8,
-    /* verilator lint_off UNUSEDPARAM */  // window depth matters only to the buffer
     parameter WINDOW = 64
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input wire clk,
     input wire rst_n,
@@ -45,11 +43,16 @@ module tlr_rrsm #(
 
   `include "tlr_defs.vh"
 
+  localparam [SEQ_W-1:0] WINDOW_SEQ = WINDOW[SEQ_W-1:0];
+
   reg              ack_pending_reg;
   reg  [SEQ_W-1:0] ack_seq_reg;
   reg              rewind_pending_reg;
   reg  [SEQ_W-1:0] rewind_seq_reg;
   reg              req_check_reg;
+  reg              init_check_reg;
+  reg              init_target_reg;
+  reg  [SEQ_W-1:0] peer_seq_reg;
   reg              req_window_error_reg;
   reg              init_window_error_reg;
   reg              replay_event_reg;
@@ -60,15 +63,6 @@ module tlr_rrsm #(
   wire             request = active && rx_retry_req;
   wire             start = request || link_activate;
   wire             ack_chosen = tx_boundary && (tx_sel == SRC_RETRY_ACK);
-
-  // Drive the arbiter straight from the verdict flop, bypassing the
-  // pending registers, so the request and the rewind reach it in the
-  // verdict cycle.
-  assign rrsm_ack_req = active && (ack_pending_reg || rx_retry_req);
-  assign rrsm_ack_seq = rx_retry_req ? rx_seq : ack_seq_reg;
-  assign rewind_pending = rewind_pending_reg || start;
-  assign rewind = active && tx_boundary && rewind_pending;
-  assign rewind_seq = request ? rx_seq : (link_activate ? activate_seq : rewind_seq_reg);
 
   // Check a sequence number against the outstanding range
   function outside_window;
@@ -87,7 +81,26 @@ module tlr_rrsm #(
   // Check the request one cycle late, after the buffer has applied the
   // acknowledge carried by the same flit. ack_seq_reg still holds X then.
   wire req_outside = outside_window(ack_seq_reg, ack_ptr, wr_ptr);
-  wire init_outside = outside_window(activate_seq, ack_ptr, wr_ptr);
+
+  // Check the peer's expected number one cycle after activation, once an
+  // acknowledge taken in the activation cycle has reached ack_ptr. A number
+  // that an acknowledge has already passed replays from ack_ptr instead.
+  // An out-of-window number also rewinds to ack_ptr, so the buffer never
+  // reads unwritten entries in the cycles before the link turns fatal.
+  wire [SEQ_W-1:0] peer_lag = ack_ptr - peer_seq_reg;
+  wire init_outside = outside_window(peer_seq_reg, ack_ptr, wr_ptr);
+  wire init_passed = peer_lag <= WINDOW_SEQ;
+  wire [SEQ_W-1:0] init_target = init_outside ? ack_ptr : peer_seq_reg;
+
+  // Drive the arbiter straight from the verdict flop, bypassing the
+  // pending registers, so the request and the rewind reach it in the
+  // verdict cycle. Hold the rewind in the activation cycle because its
+  // target is chosen in the next one.
+  assign rrsm_ack_req = active && (ack_pending_reg || rx_retry_req);
+  assign rrsm_ack_seq = rx_retry_req ? rx_seq : ack_seq_reg;
+  assign rewind_pending = rewind_pending_reg || start;
+  assign rewind = active && tx_boundary && rewind_pending && !link_activate;
+  assign rewind_seq = request ? rx_seq : (init_target_reg ? init_target : rewind_seq_reg);
 
   // Track requests, rewinds and checks
   always @(posedge clk) begin
@@ -95,6 +108,8 @@ module tlr_rrsm #(
       ack_pending_reg <= 1'b0;
       rewind_pending_reg <= 1'b0;
       req_check_reg <= 1'b0;
+      init_check_reg <= 1'b0;
+      init_target_reg <= 1'b0;
       req_window_error_reg <= 1'b0;
       init_window_error_reg <= 1'b0;
       replay_event_reg <= 1'b0;
@@ -103,7 +118,9 @@ module tlr_rrsm #(
       rewind_pending_reg <= rewind_pending && !rewind;
       req_check_reg <= request;
       req_window_error_reg <= req_check_reg && req_outside;
-      init_window_error_reg <= link_activate && init_outside;
+      init_check_reg <= link_activate;
+      init_target_reg <= link_activate && !request;
+      init_window_error_reg <= init_check_reg && init_outside && !init_passed;
       replay_event_reg <= rewind;
     end
   end
@@ -114,7 +131,11 @@ module tlr_rrsm #(
       ack_seq_reg <= rx_seq;
     end
 
-    if (start) begin
+    if (link_activate) begin
+      peer_seq_reg <= activate_seq;
+    end
+
+    if (request || init_target_reg) begin
       rewind_seq_reg <= rewind_seq;
     end
 

@@ -57,6 +57,17 @@ module tlr_init_sva (
     end
   end
 
+  // Model the protocol flit sent flag
+  reg sent_new;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      sent_new <= 1'b0;
+    end else if (tx_boundary && tx_sel == SRC_NEW) begin
+      sent_new <= 1'b1;
+    end
+  end
+
   // Model the phase 1 sent flag
   reg  phase1_sent;
   wire phase1_send = tx_boundary && (tx_sel == SRC_INIT) && init_phase && in_init;
@@ -71,7 +82,9 @@ module tlr_init_sva (
 
   // Find the lowest requested cause
   reg [3:0] cause_low;
-  wire peer_reset = in_active && rx_init && !rx_phase && rx_fresh && peer_heard;
+  wire fresh_checked = rx_init && rx_fresh && !init_fresh && (in_init || (in_active && !rx_phase));
+  wire committed = peer_heard || sent_new;
+  wire peer_reset = fresh_checked && committed;
 
   always @(*) begin
     if (fatal_retry) begin
@@ -194,6 +207,16 @@ module tlr_init_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       in_active && rx_init && !rx_phase && rx_fresh && !peer_reset && quiet |=> init_fresh);
 
+  a_init_fresh_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_init && fresh_checked && !committed && quiet |=>
+      (in_init && init_fresh && init_phase) || link_activate);
+
+  a_init_fresh_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_init && !init_fresh && rx_init && rx_fresh && rx_phase && committed && !link_reset |=>
+      in_fatal);
+
   a_fresh_ignores_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_init && init_fresh && !init_phase && rx_init && !rx_fresh && quiet |=> !init_phase);
@@ -226,7 +249,14 @@ module tlr_init_sva (
   assert property (@(posedge clk) disable iff (!rst_n) init_fresh && !$past(
       init_fresh
   ) && !after_reset |-> $past(
-      in_active && rx_init && rx_fresh
+      fresh_checked
+  ));
+
+  a_fresh_rise_uncommitted :
+  assert property (@(posedge clk) disable iff (!rst_n) init_fresh && !$past(
+      init_fresh
+  ) && !after_reset |-> $past(
+      !committed
   ));
 
   // Forbid a timeout while fresh

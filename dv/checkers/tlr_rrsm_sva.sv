@@ -51,29 +51,44 @@ module tlr_rrsm_sva #(
   endfunction
 
   // Track the rewind target and the request awaiting its check
-  reg [SEQ_W-1:0] target_reg;
-  reg             check_reg;
-  reg [SEQ_W-1:0] check_seq_reg;
-  reg             req_fail_reg;
-  reg             init_fail_reg;
+  reg  [SEQ_W-1:0] target_reg;
+  reg              check_reg;
+  reg  [SEQ_W-1:0] check_seq_reg;
+  reg              req_fail_reg;
+  reg              init_check_reg;
+  reg              init_own_reg;
+  reg  [SEQ_W-1:0] init_seq_reg;
+  reg              init_fail_reg;
+
+  // Pick the activation target from the pointers one cycle after activation
+  wire             init_inside = !outside(init_seq_reg, ack_ptr, wr_ptr);
+  wire             init_passed = ((ack_ptr - init_seq_reg + MODULUS) % MODULUS) <= WINDOW;
+  wire [SEQ_W-1:0] init_target = init_inside ? init_seq_reg : ack_ptr;
+  wire             init_choose = init_own_reg && !request;
+  wire [SEQ_W-1:0] target_now = request ? rx_seq : (init_choose ? init_target : target_reg);
 
   always @(posedge clk) begin
-    if (start) begin
-      target_reg <= request ? rx_seq : activate_seq;
+    if (request || init_choose) begin
+      target_reg <= target_now;
+    end
+    if (link_activate) begin
+      init_seq_reg <= activate_seq;
     end
     check_seq_reg <= rx_seq;
     if (!run) begin
       check_reg <= 1'b0;
       req_fail_reg <= 1'b0;
+      init_check_reg <= 1'b0;
+      init_own_reg <= 1'b0;
       init_fail_reg <= 1'b0;
     end else begin
       check_reg <= request;
       req_fail_reg <= check_reg && outside(check_seq_reg, ack_ptr, wr_ptr);
-      init_fail_reg <= link_activate && outside(activate_seq, ack_ptr, wr_ptr);
+      init_check_reg <= link_activate;
+      init_own_reg <= link_activate && !request;
+      init_fail_reg <= init_check_reg && !init_inside && !init_passed;
     end
   end
-
-  wire [SEQ_W-1:0] target_now = request ? rx_seq : (link_activate ? activate_seq : target_reg);
 
   // Buffer pointers
   a_outstanding :
@@ -123,8 +138,19 @@ module tlr_rrsm_sva #(
   else $error("rewind_pending low on a request or activation");
 
   a_rewind_taken :
-  assert property (disable iff (!rst_n) rewind_pending && tx_boundary && active |-> rewind)
+  assert property (disable iff (!rst_n)
+    rewind_pending && tx_boundary && active && !link_activate |-> rewind)
   else $error("pending rewind skipped a flit boundary");
+
+  a_rewind_after_activate :
+  assert property (disable iff (!rst_n) link_activate |-> !rewind && rewind_pending)
+  else $error("rewind in the activation cycle");
+
+  a_init_target_inside :
+  assert property (disable iff (!rst_n) run && init_choose && rewind |-> !outside(
+      rewind_seq, ack_ptr, wr_ptr
+  ))
+  else $error("activation rewind to %0d outside %0d..%0d", rewind_seq, ack_ptr, wr_ptr);
 
   a_rewind_held :
   assert property (disable iff (!rst_n) run && rewind_pending && !rewind |=> rewind_pending)
