@@ -16,6 +16,12 @@ jobs=${MUTANT_JOBS:-4}
 time_limit=${MUTANT_TIME_LIMIT:-900}
 mkdir -p "$build"
 
+# Share compiled objects between mutants, which differ in a few generated files
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+fi
+
 [ -f "$table" ] || { echo "mutants: FAIL, no table at $table"; exit 1; }
 
 run_one() {
@@ -50,7 +56,7 @@ run_one() {
     echo "$id NOT_BUILT $file:$line"
   elif [ "$status" -eq 124 ]; then
     echo "$id SURVIVED_TIMEOUT $file:$line ($test)"
-  elif grep -qE "TEST FAILED|WATCHDOG" "$log"; then
+  elif grep -qE "TEST FAILED|WATCHDOG|Assertion failed" "$log" "$work"/tb/logs/*_*.log; then
     echo "$id KILLED $file:$line ($test)"
   else
     echo "$id SURVIVED $file:$line ($test)"

@@ -150,6 +150,12 @@ module tlr_lrsm_sva #(
       |=> ack_seen_reg)
   else $error("activation with a retry open did not count as acknowledged");
 
+  a_activate_timer :
+  assert property (disable iff (!rst_n)
+    run && !halted && link_activate && retry_open && !success && !init_timeout_event
+      |=> timer_run_reg || !retry_open || pending_reg)
+  else $error("activation with a retry open did not start the retry timer");
+
   // Timer
   a_timer_sent :
   assert property (disable iff (!rst_n)
