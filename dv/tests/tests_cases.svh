@@ -748,7 +748,9 @@ task automatic case_rewind_target_acknowledged();
     hold_ready(0, 30);
   join_none
   wait_forged(0, placed + 2, 40);
-  filter_hold_ack[0] = -1;
+
+  // Raise the held acknowledge to E, because B's flits still in the channel carry E - 1
+  filter_hold_ack[0] = seq;
   wait_cycles(40);
   filter_stop(0);
   u_agent_a.start_random(1, 1'b1);
@@ -837,6 +839,155 @@ task automatic case_reset_skips_phase0();
   send_and_settle(40, 40);
 endtask
 
+// Rising edges of A's phy_link_up and phy_retrain_req
+longint case_link_up_cycle = 0;
+longint case_retrain_cycle = 0;
+bit case_link_up_last = 1'b0;
+bit case_retrain_last = 1'b0;
+
+always @(negedge clk) begin
+  if (u_a.phy_link_up && !case_link_up_last) case_link_up_cycle = cycle;
+  if (u_a.phy_retrain_req && !case_retrain_last) case_retrain_cycle = cycle;
+  case_link_up_last = u_a.phy_link_up;
+  case_retrain_last = u_a.phy_retrain_req;
+end
+
+// Non-fresh init timeout at A, counted from its entry to init, twice
+task automatic case_init_timeout();
+  localparam int Timeout = 600;
+  localparam int Slack = 10;
+  logic [31:0] status;
+  longint dropped;
+  longint entered;
+  longint polled;
+  int elapsed;
+  error_bring_up();
+  reg_write(0, ADDR_INIT_TIMEOUT, Timeout);
+  send_and_settle(20, 20);
+  for (int round = 0; round < 2; round++) begin
+    reg_write(0, ADDR_CNT_RETRAIN, 0);
+    reg_write(1, ADDR_CNT_RETRAIN, 0);
+
+    // Start traffic both ways, after a varied wait so a free-running timer has a new phase
+    wait_cycles(150 + 233 * round + $urandom_range(40));
+    u_agent_a.start_random(30, 1'b1);
+    u_agent_b.start_random(30, 1'b1);
+    wait_cycles(120);
+
+    // Drop both ends and lose every init flit from B to A
+    u_chan_ba.drop_next(FLIT_INIT, 1_000_000);
+    dropped = cycle;
+    u_phy.link_drop(10);
+    while (case_link_up_cycle <= dropped + 1 && cycle < dropped + 200) @(posedge clk);
+    expect_that(case_link_up_cycle > dropped + 1, "A's link never came back after the drop");
+
+    // A enters init in the cycle after it samples phy_link_up high
+    entered = case_link_up_cycle + 1;
+    do
+    reg_read(0, ADDR_LINK_STATUS, status);
+    while (status[2:0] != STATE_INIT && cycle < entered + 50);
+    polled = cycle;
+    $display("[cycle %0d] round %0d: A in init from cycle %0d (LINK_STATUS %08h at %0d)", cycle,
+             round, entered, status, polled);
+    expect_that(status[2:0] == STATE_INIT && !status[5], $sformatf(
+                "A LINK_STATUS %08h, expected non-fresh init", status));
+
+    // Time the retrain request from the entry to init
+    while (case_retrain_cycle <= entered && cycle < entered + Timeout + 2000) @(posedge clk);
+    elapsed = int'(case_retrain_cycle - entered);
+    $display("[cycle %0d] round %0d: retrain request %0d cycles after entry to init", cycle, round,
+             elapsed);
+    expect_that(case_retrain_cycle > entered && elapsed >= Timeout && elapsed <= Timeout + Slack,
+                $sformatf(
+                "round %0d: retrain request %0d cycles after entry to init, expected %0d to %0d",
+                round,
+                elapsed,
+                Timeout,
+                Timeout + Slack
+                ));
+    expect_that(case_retrain_cycle >= polled, "A left init before LINK_STATUS read it");
+
+    // Let the retrain run its exchange unharmed
+    u_chan_ba.drop_next(FLIT_INIT, 0);
+    wait_state(0, STATE_ACTIVE, 10000, "A after the retrain");
+    wait_state(1, STATE_ACTIVE, 10000, "B after A's retrain");
+    wait_quiet_delivery(20000);
+    reg_expect(0, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 1, "one retrain at A");
+    reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain at B");
+    send_and_settle(20, 20);
+  end
+  expect_healthy("init timeout");
+endtask
+
+// First-exchange link drop after both ends were fatal and link reset
+task automatic case_link_drop_bringup_after_link_reset();
+  logic [31:0] log;
+  int fresh_after;
+  int protocol;
+  error_bring_up();
+  send_and_settle(20, 20);
+
+  // Make both ends fatal with retry requests outside their windows
+  filter_start(0);
+  filter_start(1);
+  forge(0, control_flit(FLIT_RETRY_REQ, u_ref_a.wr_ptr + 10, u_ref_a.wr_ptr - 1, 1'b1));
+  forge(1, control_flit(FLIT_RETRY_REQ, u_ref_b.wr_ptr + 10, u_ref_b.wr_ptr - 1, 1'b1));
+  wait_state(0, STATE_FATAL, 5000, "A on a request outside its window");
+  wait_state(1, STATE_FATAL, 5000, "B on a request outside its window");
+  filter_stop(0);
+  filter_stop(1);
+  for (int e = 0; e < 2; e++) begin
+    reg_read(e, ADDR_FATAL_LOG, log);
+    $display("[cycle %0d] end %s FATAL_LOG %08h", cycle, end_name(e), log);
+    expect_that(log[0] && log[7:4] == 2, $sformatf(
+                "end %s FATAL_LOG %08h, expected cause 2", end_name(e), log));
+    expect_fatal_log(e, log);
+    reg_write(e, ADDR_FATAL_LOG, 32'h1);
+    reg_write(e, ADDR_CNT_FATAL, 0);
+  end
+
+  // Wait out the channel before the link resets
+  wait_cycles(u_chan_ab.delay + 100);
+
+  // Link reset A, then B, and bring A up first as after a late reset of B
+  u_chan_ab.quiet = 1'b1;
+  u_chan_ba.quiet = 1'b1;
+  $display("[cycle %0d] link reset of A, then of B", cycle);
+  protocol = u_ref_a.type_count[FLIT_PROTOCOL];
+  reg_write(0, ADDR_CTRL, 32'h1);
+  wait_cycles(100);
+  reg_write(1, ADDR_CTRL, 32'h1);
+  while (!(u_a.m_phy_tx_valid && u_a.m_phy_tx_ready && u_a.m_phy_tx_sof &&
+           u_a.m_phy_tx_data[3:0] == FLIT_INIT && u_a.m_phy_tx_data[22]))
+    @(negedge clk);
+  u_chan_ab.drop_next(FLIT_INIT, 1000);
+  wait_model_active(0, 20000, "the exchange after the link resets");
+  u_chan_ab.drop_next(FLIT_INIT, 0);
+  $display("[cycle %0d] A active, B %s", cycle, active_b ? "active" : "in init");
+  expect_that(!active_b, "B already active when A became active");
+  expect_that(u_ref_a.type_count[FLIT_PROTOCOL] == protocol,
+              "A sent a protocol flit since its link reset");
+
+  // Drop both ends before A's first flit other than init reaches B
+  case_watch_start();
+  u_phy.link_drop(10);
+  wait_cycles(10);
+  reg_expect(1, ADDR_LINK_STATUS, 32'h20, 32'h20, "B still fresh after the drop");
+
+  wait_state(0, STATE_ACTIVE, 5000, "A after the drop");
+  wait_state(1, STATE_ACTIVE, 5000, "B after the drop");
+  fresh_after = 0;
+  for (int i = 0; i < case_tx_header[0].size(); i++)
+    if (case_tx_header[0][i][3:0] == FLIT_INIT && case_tx_header[0][i][21]) fresh_after++;
+  expect_that(fresh_after > 0, "A never set its fresh flag again");
+  reg_expect(0, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, "no fatal error at A");
+  reg_expect(1, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, "no fatal error at B");
+  u_chan_ab.quiet = 1'b0;
+  u_chan_ba.quiet = 1'b0;
+  send_and_settle(40, 40);
+  expect_healthy("link drop in the exchange after a link reset");
+endtask
+
 task automatic run_cases(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -854,6 +1005,8 @@ task automatic run_cases(input string name, output bit found);
     "case_link_reset_stale_init": case_request = 10;
     "case_rewind_target_acknowledged": case_request = 11;
     "case_reset_skips_phase0": case_request = 12;
+    "case_init_timeout": case_request = 15;
+    "case_link_drop_bringup_after_link_reset": case_request = 16;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -942,5 +1095,17 @@ end
 initial begin
   wait (case_request == 12);
   case_reset_skips_phase0();
+  case_finished = 1'b1;
+end
+
+initial begin
+  wait (case_request == 15);
+  case_init_timeout();
+  case_finished = 1'b1;
+end
+
+initial begin
+  wait (case_request == 16);
+  case_link_drop_bringup_after_link_reset();
   case_finished = 1'b1;
 end
