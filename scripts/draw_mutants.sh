@@ -45,11 +45,12 @@ drawn=$(mktemp)
 for class in control data; do
   want=$half
   [ "$class" = data ] && want=$(( count - half ))
+  [ "$want" -gt 0 ] || continue
   awk -F'\t' -v class="$class" '$4 == class' "$candidates" \
     | while IFS=$'\t' read -r unit file line cls; do
         grep -qP "^[^#][^\t]*\t\Q$file\E\t$line\t" "$table" || printf '%s\t%s\t%s\t%s\n' "$unit" "$file" "$line" "$cls"
       done \
-    | shuf --random-source=<(random_source "$seed-$class") -n "$want" >> "$drawn"
+    | shuf --random-source=<(random_source "$seed-$class") -n "$want" >> "$drawn" || true
 done
 
 # Pick the first operator of the fixed list that applies to each line

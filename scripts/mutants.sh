@@ -12,6 +12,7 @@ build=${BUILD_DIR:-$root/build/mutants}
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
 units=${MUTANT_UNITS:-all}
+ids=${MUTANT_IDS:-all}
 jobs=${MUTANT_JOBS:-4}
 time_limit=${MUTANT_TIME_LIMIT:-900}
 mkdir -p "$build"
@@ -69,6 +70,9 @@ echo "mutants: running $(grep -vc '^#' "$table") rows with $jobs jobs (units: $u
 grep -v '^#' "$table" | while IFS=$'\t' read -r id file line class old new test; do
   unit=$(basename "$file" .v | sed 's/^tlr_//; s/_.*//')
   if [ "$units" != all ] && ! grep -qw "$unit" <<< "$units"; then
+    continue
+  fi
+  if [ "$ids" != all ] && ! grep -qw "$id" <<< "$ids"; then
     continue
   fi
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"

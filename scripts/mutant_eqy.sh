@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# Prove a surviving mutant equivalent to the original unit with eqy
+#
+# Usage: mutant_eqy.sh ID
+# Applies row ID of dv/mutants/mutants.tsv to a copy of its file and asks eqy
+# whether the mutated unit equals the original. The SRAM macros are black boxes.
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+id=${1:?mutant id}
+build=${BUILD_DIR:-$root/build/eqy}/$id
+flow_home=${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}
+libs="$flow_home/platforms/asap7/lib/NLDM"
+row=$(grep -P "^$id\t" "$root/dv/mutants/mutants.tsv") || { echo "eqy: FAIL, no row $id"; exit 1; }
+IFS=$'\t' read -r _ file line _ old new _ <<< "$row"
+unit=$(basename "$file" .v)
+
+# Apply the fault to a copy of the RTL
+rm -rf "$build"
+mkdir -p "$build/gate"
+cp -r "$root/rtl" "$build/gate/rtl"
+target=$build/gate/$file
+found=$(awk -v old="$old" -v want="$line" '
+  { text = $0; sub(/^[[:space:]]+/, "", text) }
+  text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = NR } }
+  END { if (at) print at }' "$target")
+[ -n "$found" ] || { echo "eqy: FAIL, line of $id is gone"; exit 1; }
+OLD="$old" NEW="$new" LINE="$found" perl -i -pe \
+  'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' "$target"
+
+rtl_list=$(sed -n 's/^\(rtl\/[^ ]*\.v\)$/\1/p' "$root/rtl/tlr.f" | grep -v tlr_top.v | tr '\n' ' ')
+read_design() {
+  echo "read_liberty -lib $libs/fakeram7_256x256.lib"
+  echo "read_liberty -lib $libs/fakeram7_256x32.lib"
+  echo "read_slang -I $1/rtl --top $unit $(for f in $rtl_list; do printf '%s/%s ' "$1" "$f"; done)"
+  echo "prep -top $unit"
+  echo "memory_map"
+}
+
+cat > "$build/$id.eqy" <<EQY
+[gold]
+$(read_design "$root")
+
+[gate]
+$(read_design "$build/gate")
+
+[strategy sat]
+use sat
+depth 2
+EQY
+
+echo "eqy: proving $id ($file:$found) against the original $unit"
+if (cd "$build" && timeout 1800 eqy -j "${EQY_JOBS:-4}" -f "$id.eqy" > eqy.log 2>&1) && grep -q "PASS" "$build/eqy.log"; then
+  echo "eqy: $id PASS, equivalent"
+else
+  echo "eqy: $id FAIL or undecided, see $build/eqy.log"
+  tail -5 "$build/eqy.log"
+  exit 1
+fi
