@@ -31,14 +31,14 @@ Plan review
      - high
      - An active end ignores phase 1 init flits. Only a phase 0 init flit sends
        it back to init. An end in phase 0 ignores non-init flits.
-     - ``bring_up`` and every other test's bring-up, the init checker, the
-       message model
+     - ``bring_up`` (assertion ``a_active_ignores_phase1``),
+       ``case_phase1_after_activate``, the message model
    * - R2
      - On a quiet link a corrupted idle starts a retry for ``E``, the sender has
        nothing to replay, and the retry escalates to fatal.
      - high
      - A retry also ends when a good idle flit carries the expected number.
-     - ``err_idle_quiet``
+     - ``err_idle_quiet``, ``case_idle_retry_quiet``
    * - R3
      - A corrupted idle starts a retry for ``E``, flit ``E`` arrives and is
        delivered before the request leaves, and the request then acknowledges
@@ -48,7 +48,10 @@ Plan review
        cycle. A request not yet chosen is withdrawn when its retry ends. The
        remote machine applies the request's own acknowledge before its window
        check.
-     - ``err_idle_then_flit``
+     - ``err_idle_then_flit``, ``case_request_after_delivery``. The stamping
+       and the order of acknowledge and window check are not visible at the
+       ports while the withdrawal works, so they are covered by the transmit
+       assertion ``a_retry_req_seq`` and the remote retry checker.
    * - R4
      - A spurious request rewinds the sender, acknowledges overtake the replay,
        and prefetched beats of freed entries are dropped, shifting every later
@@ -56,7 +59,8 @@ Plan review
      - high
      - An acknowledge never alters a replay in progress. Freed entries are not
        rewritten during a replay, and the far end discards the duplicates.
-     - ``err_spurious_request``, the replay buffer bench
+     - ``err_spurious_request`` at a 38-cycle channel (seed 134),
+       ``case_ack_during_replay``, the replay buffer bench
    * - R5
      - Choosing the next source before the packer's first beat is visible
        either halves the fill or lets a packer that pauses mid-flit block retry
@@ -65,7 +69,7 @@ Plan review
      - ``s_tx`` has a start mark and the packer offers a flit's four beats back
        to back (asserted). A new flit is taken only if its marked first beat is
        valid when the choice is made, otherwise an idle flit is sent.
-     - ``full_rate`` (fill and latency), the transmit checker
+     - ``full_rate`` (fill and latency), assertion ``a_priority``
    * - R6
      - A reset between beats 1 and 2 of an ``s_tx`` flit makes the block frame
        every later flit across two packer flits, each with a good CRC.
@@ -79,7 +83,7 @@ Plan review
        passed.
      - high
      - The hold write slot advances only after a complete flit.
-     - ``framing_cut``
+     - ``framing_cut`` (assertion ``a_hold_no_overwrite``)
    * - R8
      - After one end is reset alone, the peer is fatal and silent, and the reset
        end's init timeout then escalates to fatal too, so the ends take turns in
@@ -87,7 +91,7 @@ Plan review
      - high
      - A fresh end has no init timeout. The link comes back once each fatal end
        has been link reset, in either order.
-     - ``rst_one_end_a``, ``rst_one_end_b``
+     - ``rst_one_end_a``, ``rst_one_end_b``, ``case_reset_one_end``
    * - R9
      - When both directions fail at once the good copy arrives 169 cycles after
        the bad one, over the 168-cycle target.
@@ -95,7 +99,10 @@ Plan review
      - The next source is chosen while the fourth beat is in the head, and the
        retry machines' requests reach the arbiter in the cycle the verdict is
        registered.
-     - ``err_both_directions`` (measures the recovery)
+     - ``err_both_directions`` (measures the recovery). One extra register on
+       the request path still fits the target at the alignments the tests
+       reach, so the top-level assertions ``a_request_same_cycle`` and
+       ``a_ack_same_cycle`` check the same-cycle choice directly.
 
 Second reading of the plan
 --------------------------
@@ -117,7 +124,8 @@ Second reading of the plan
      - A rewind is applied only at a transmit flit boundary, when the new
        flit's four beats are written. An assertion checks that no read is issued
        for a flit whose beats are not all written.
-     - ``err_request_meets_new``, the replay buffer checker, the pipeline model
+     - ``err_request_meets_new``, ``case_replay_read_before_write``, the
+       replay buffer assertion on unwritten reads, the pipeline model
    * - S2
      - The link drops in the middle of an ``s_tx`` flit. Its last beats are
        never written, a later replay sends stale beats, and the packer's
@@ -125,7 +133,7 @@ Second reading of the plan
      - high
      - When the link leaves active during a new flit, ``tlr_tx`` accepts its
        remaining beats and writes them to the buffer without sending them.
-     - ``err_drop_mid_flit``
+     - ``err_drop_mid_flit``, ``case_link_drop_mid_flit``
    * - S3
      - A retry escalates to a retrain, and the first replayed copy after the
        init exchange is corrupted too. No retry acknowledge comes and no timer
@@ -133,13 +141,69 @@ Second reading of the plan
      - high
      - On becoming active with a retry open, the local retry machine starts its
        timer and treats the retry acknowledge as already seen.
-     - ``err_retrain_bad_replay``
+     - ``err_retrain_bad_replay``, ``case_replay_error_after_retrain``. The
+       timer start is not visible at the ports, because any later flit also
+       causes a request at once, so assertion ``a_activate_timer`` covers it.
    * - S4
      - The link drops during the first bring-up after one end became active but
        before its phase 1 flit arrived. The other end, still fresh, restarts
        with fresh phase 0 flits and the active end declares a false fatal.
      - high
-     - A fresh phase 0 init flit is fatal only if a good non-init flit has come
-       from the peer. Otherwise the end returns to init, keeps its buffer and
-       sets its fresh flag again.
-     - ``err_drop_in_bring_up``
+     - The suggested fix (fatal only if a good non-init flit has come from the
+       peer) was shown by the message model to hang after a drop at both ends
+       and to deliver a flit twice when the peer is reset after delivering it.
+       A fresh init flit at a non-fresh end is fatal if the end has received a
+       good non-init flit from the peer or has sent a protocol flit since its
+       own reset. Otherwise the end returns to init, keeps its buffer and sets
+       its fresh flag again.
+     - ``case_link_drop_first_bringup_a`` to ``_c``, ``err_drop_in_bring_up``,
+       the message model
+
+Model findings
+--------------
+
+The models in ``model/`` found the faults below beyond those already listed.
+``doc/models.rst`` gives each counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 6 30 19
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - An acknowledge that arrives between a retry request and its rewind
+       frees the rewind target. A rewind clamped to the acknowledge pointer
+       would skip flits, and a later check would call the request outside the
+       window.
+     - high
+     - The request is checked when it is decoded, and the replay starts at the
+       target. Freed entries are intact because no new flit is written while a
+       rewind is pending or a replay runs.
+     - ``case_rewind_target_acknowledged``, the message model
+   * - M2
+     - An acknowledge taken in init passes the peer's stored expected number,
+       and the check at activation declares a false init window error.
+     - high
+     - At activation a number that an acknowledge has passed starts the replay
+       at the acknowledge pointer.
+     - ``case_rewind_target_acknowledged``, the message model
+   * - M3
+     - A fatal end that is link reset while its peer's init flits of the old
+       exchange are still in the channel completes the new exchange on a stale
+       flit, and an old acknowledge frees a flit that was never delivered.
+     - high
+     - None in the design. Software must wait one channel delay plus 20 cycles
+       after a fatal error before the link reset, as the specification states.
+     - ``case_link_reset_stale_init`` (with the wait)
+   * - M4
+     - A reset end whose first phase 0 flits are lost never sends phase 0, so
+       its peer never sees the reset.
+     - medium
+     - None needed for data. The reset end declares fatal on the peer's
+       acknowledge or expected number, and the link recovers after two link
+       resets.
+     - ``case_reset_skips_phase0``
