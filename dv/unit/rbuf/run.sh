@@ -21,6 +21,7 @@ sources=(
   "$here/tb_rbuf.sv"
 )
 
+mkdir -p "$build"
 status=0
 
 # Build and run each configuration
