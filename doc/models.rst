@@ -148,16 +148,16 @@ R4, acknowledge during replay      An acknowledge that drops prefetched beats of
 R8, fresh end times out            After a reset of one end, the reset end's init timer       ``reset_one_end.case``
                                    counts failed retrains while its peer is fatal and the
                                    fresh end declares fatal too.
-Case 1, read before write          A request for flit E decoded while E's beat 0 is in the    ``replay_read_before_write.case``
+S1, read before write              A request for flit E decoded while E's beat 0 is in the    ``replay_read_before_write.case``
                                    head and the PHY stalls starts replay reads at once and
                                    reads beat 1 of E before it is written.
-Case 2, drop inside a flit         The link drops after beat 0 of E. Beats 1 to 3 are never   ``link_drop_mid_flit.case``
+S2, drop inside a flit             The link drops after beat 0 of E. Beats 1 to 3 are never   ``link_drop_mid_flit.case``
                                    written, and the replay after the init exchange reads
                                    them.
-Case 4, drop in first bring-up     With the peer-reset check applied in ACTIVE only, an end   ``link_drop_first_bringup.case``
+S4, drop in first bring-up         With the peer-reset check applied in ACTIVE only, an end   ``link_drop_first_bringup.case``
                                    that comes back from a drop in INIT accepts its fresh
                                    peer's flit and the exchange never completes.
-Case 4, reset after a sent flit    The rule "fatal only after a good non-init flit" lets an   ``link_drop_first_bringup.case``
+S4, reset after a sent flit        The rule "fatal only after a good non-init flit" lets an   ``link_drop_first_bringup.case``
                                    end that sent flit 0 go fresh again when its peer was
                                    reset after delivering flit 0. Flit 0 is replayed and
                                    delivered twice.

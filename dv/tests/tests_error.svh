@@ -691,7 +691,7 @@ task automatic test_spurious_request();
   expect_healthy("spurious request");
 endtask
 
-// Second review, case 1: request for E meets new flit E with the PHY stalled
+// Review case S1: request for E meets new flit E with the PHY stalled
 task automatic test_request_meets_new_flit();
   int seq;
   int requests;
@@ -720,7 +720,7 @@ task automatic test_request_meets_new_flit();
   expect_healthy("request meets new flit");
 endtask
 
-// Second review, case 2: link drop in the middle of an s_tx flit
+// Review case S2: link drop in the middle of an s_tx flit
 task automatic test_drop_mid_flit();
   int beats;
   int stuck;
@@ -752,7 +752,7 @@ task automatic test_drop_mid_flit();
   expect_healthy("link drop mid flit");
 endtask
 
-// Second review, case 3: after a retrain the first replayed copy of E is bad too
+// Review case S3: after a retrain the first replayed copy of E is bad too
 task automatic test_retrain_then_bad_replay();
   int seq;
   int requests;
@@ -781,7 +781,7 @@ task automatic test_retrain_then_bad_replay();
   expect_healthy("bad replay after retrain");
 endtask
 
-// Second review, case 4: link drop after one end became active in the first bring-up
+// Review case S4: link drop after one end became active in the first bring-up
 task automatic test_drop_in_bring_up();
   for (int lag = 0; lag < 3; lag++) begin
     int after;
