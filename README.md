@@ -91,15 +91,14 @@ feature not built yet.
   proofs at `SEQ_W=4`, `WINDOW=4` are not built yet, and `make pnr` does not
   exist yet.
 - `make mutants` is not part of CI yet, and it does not pass. Its table
-  (`dv/mutants/mutants.tsv`, 31 rows with one whose line is gone) was run once
-  against this RTL: 19 killed and 10 survived their named tests. Three
-  survivors (M02, M03, M16) were given new tests (`case_init_timeout`,
-  `case_link_drop_bringup_after_link_reset`, `rst_one_end_a`). The others (M07,
-  M10, M11, M18, M26, M29, M30) change logic that appears unreachable or
-  overwritten before use, but no equivalence proof has finished for them yet
-  (`scripts/mutant_eqy.sh` runs one with eqy), and none is waived. A full run
-  takes about 40 minutes on 8 cores, over the CI budget that this landing
-  aims at.
+  (`dv/mutants/mutants.tsv`, 30 rows) was run against this RTL: 22 mutants are
+  killed and 8 survive. M02, M03 and M16 survived their first tests and are
+  killed by tests written for them (`case_init_timeout`,
+  `case_link_drop_bringup_after_link_reset`, `rst_one_end_a`). The survivors
+  M07, M10, M11, M18, M26, M29, M30 and M31 change logic that appears
+  unreachable or overwritten before use, but no equivalence proof has finished
+  for them (`scripts/mutant_eqy.sh` runs one with eqy), and none is waived. A
+  full run took about 40 minutes on 8 cores.
 - After a fatal error, software must wait one channel delay plus 20 cycles
   before the link reset, or a stale init flit of the old exchange can complete
   the new one (found by the message model, stated in the specification).
