@@ -3,14 +3,15 @@
 #
 # A mutant is killed when its test reports a failure from a check, an assertion
 # or the cycle watchdog. A build error is reported as not built, and a wall-clock
-# time-out is never counted as a kill. Rows of dv/mutants/waivers.tsv are
-# reported as waived.
+# time-out is never counted as a kill. Rows of dv/mutants/equivalent.tsv are
+# reported as proved equivalent, and rows of dv/mutants/waivers.tsv as waived.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build/mutants}
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
+proofs=$root/dv/mutants/equivalent.tsv
 units=${MUTANT_UNITS:-all}
 ids=${MUTANT_IDS:-all}
 jobs=${MUTANT_JOBS:-4}
@@ -83,7 +84,9 @@ survived=0
 while read -r id verdict rest; do
   case "$verdict" in
     SURVIVED*)
-      if [ -f "$waivers" ] && grep -q "^$id[[:space:]]" "$waivers"; then
+      if [ -f "$proofs" ] && grep -q "^$id[[:space:]]" "$proofs"; then
+        echo "mutants: $id survived and is proved equivalent: $(grep "^$id[[:space:]]" "$proofs" | cut -f2)"
+      elif [ -f "$waivers" ] && grep -q "^$id[[:space:]]" "$waivers"; then
         echo "mutants: $id survived and is waived: $(grep "^$id[[:space:]]" "$waivers" | cut -f2)"
       else
         survived=$((survived + 1))

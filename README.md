@@ -94,11 +94,11 @@ feature not built yet.
   (`dv/mutants/mutants.tsv`, 30 rows) was run against this RTL: 22 mutants are
   killed and 8 survive. M02, M03 and M16 survived their first tests and are
   killed by tests written for them (`case_init_timeout`,
-  `case_link_drop_bringup_after_link_reset`, `rst_one_end_a`). The survivors
-  M07, M10, M11, M18, M26, M29, M30 and M31 change logic that appears
-  unreachable or overwritten before use, but no equivalence proof has finished
-  for them (`scripts/mutant_eqy.sh` runs one with eqy), and none is waived. A
-  full run took about 40 minutes on 8 cores.
+  `case_link_drop_bringup_after_link_reset`, `rst_one_end_a`). M11 is proved
+  equivalent by eqy (`scripts/mutant_eqy.sh M11`, 21 minutes). The survivors
+  M07, M10, M18, M26, M29, M30 and M31 change logic that appears unreachable or
+  overwritten before use, but they have neither a test that kills them nor a
+  proof, and none is waived. A full run took about 40 minutes on 8 cores.
 - After a fatal error, software must wait one channel delay plus 20 cycles
   before the link reset, or a stale init flit of the old exchange can complete
   the new one (found by the message model, stated in the specification).
