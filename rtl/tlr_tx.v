@@ -185,8 +185,8 @@ module tlr_tx #(
     else choice = SRC_IDLE;
   end
 
-  wire choose_new = link_active && !lrsm_req && !rrsm_ack_req && !replay_ready && new_ready;
-  wire choose_replay = link_active && !lrsm_req && !rrsm_ack_req && replay_ready;
+  wire choose_new = choice == SRC_NEW;
+  wire choose_replay = choice == SRC_REPLAY;
   wire choose_protocol = choose_new || choose_replay;
 
   assign tx_boundary = boundary;
