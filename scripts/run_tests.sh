@@ -19,8 +19,12 @@ mkdir -p "$log_dir"
 # Every test task is inlined into one initial process, so split the generated
 # functions to keep the C++ compile to minutes.
 echo "Building testbench in $build_dir"
+# TB_VERILATOR_FLAGS adds options (coverage), TB_MAKEFLAGS sets the C++
+# optimisation (OPT_FAST=-O0 for mutant builds)
+# shellcheck disable=SC2086
 if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -O2 \
     --output-split-cfuncs 2000 --top-module tlr_tb -f "$file_list" -LDFLAGS -lz \
+    ${TB_VERILATOR_FLAGS:-} ${TB_MAKEFLAGS:+-MAKEFLAGS "$TB_MAKEFLAGS"} \
     --Mdir "$build_dir/obj" -o tlr_tb -j "${BUILD_JOBS:-2}" >"$log_dir/build.log" 2>&1; then
   tail -n 30 "$log_dir/build.log"
   echo "Build failed, see $log_dir/build.log"
@@ -60,8 +64,10 @@ while read -r name seed args; do
   echo "Running $name seed $seed $args"
   start=$(date +%s)
   # shellcheck disable=SC2086
+  coverage_file=()
+  [ -n "${COVERAGE_DIR:-}" ] && coverage_file=(+verilator+coverage+file+"$COVERAGE_DIR/${name}_${seed}.dat")
   timeout "$test_timeout" "$binary" +TEST="$name" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" $args >"$log" 2>&1 </dev/null
+    +verilator+seed+"$seed" "${coverage_file[@]}" $args >"$log" 2>&1 </dev/null
   status=$?
   seconds=$(($(date +%s) - start))
 

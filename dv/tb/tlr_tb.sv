@@ -645,6 +645,8 @@ module tlr_tb;
   `include "tests_reset.svh"
   `include "tests_framing.svh"
   `include "tests_cases.svh"
+  `include "tests_soak.svh"
+  `include "tests_mutants.svh"
 
   // Run the test named by +TEST
   initial begin
@@ -659,6 +661,8 @@ module tlr_tb;
     if (!found) run_reset(test_name, found);
     if (!found) run_framing(test_name, found);
     if (!found) run_cases(test_name, found);
+    if (!found) run_soak(test_name, found);
+    if (!found) run_mutants(test_name, found);
     if (!found) tb_fail({"unknown test ", test_name});
     end_test();
   end

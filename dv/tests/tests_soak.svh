@@ -1,0 +1,8 @@
+// Random soak tests
+
+task automatic run_soak(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

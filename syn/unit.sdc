@@ -1,0 +1,20 @@
+# Clock and port budget for one unit of tlr_top
+
+current_design $::env(DESIGN_NAME)
+
+# Set one clock at 533 MHz (ASAP7 units are picoseconds)
+set clk_period 1875
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Give each side of a unit-to-unit path 30% of the period, and the fastest
+# neighbour a 20 ps clock-to-output
+set io_max [expr {$clk_period * 0.30}]
+set io_min 20
+
+set inputs [delete_from_list [all_inputs -no_clocks] [get_ports clk]]
+set_input_delay -max $io_max -clock clk $inputs
+set_input_delay -min $io_min -clock clk $inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
+
+set_load 2.0 [all_outputs]
