@@ -801,11 +801,19 @@ waiting are not counted.
      - at most 168 cycles
    * - Fill, error-free
      - PHY flit slots offered
-     - slots carrying protocol flits
+     - slots whose flit is delivered
      - at least 99%
    * - Fill, one flit error in a thousand each way
      - PHY flit slots offered
-     - slots carrying protocol flits
+     - slots whose flit is delivered
      - at least 93%
 
-A flit slot is four beats taken by the PHY while the link is active.
+Fill is measured for each direction on its own, over a window that opens and
+closes at a first beat on the sender's ``m_phy_tx``. The offered slots are the
+cycles inside the window in which the sender's PHY holds ``m_phy_tx_ready`` high,
+divided by four. A slot counts as filled only when the copy it carries is the
+copy of a protocol flit that the far end delivers on ``m_rx``. Replayed copies
+that are discarded as duplicates, damaged copies, retry requests and
+acknowledges, init flits and idle flits leave their slots unfilled. Each copy is
+judged by the window it was sent in, wherever it is at the window's edges, so a
+flit in flight when the window closes still counts if it is delivered later.

@@ -23,6 +23,7 @@ module tlr_ref_end #(
     input wire [511:0] s_phy_rx_data,
     input wire         s_phy_rx_sof,
     input wire         s_phy_rx_valid,
+    input wire         s_phy_rx_mark,
 
     // Unpacker
     input wire [511:0] m_rx_data,
@@ -41,8 +42,6 @@ module tlr_ref_end #(
     input wire [31:0] s_apb_pwdata,
     input wire [ 3:0] s_apb_pstrb,
     input wire        s_apb_pready,
-
-    input wire peer_active,
 
     // Accepted beats, for the scoreboard
     output reg         accept_valid,
@@ -128,12 +127,14 @@ module tlr_ref_end #(
   longint accept_stall[256];
   longint rx_last_cycle[256];
   bit measure_latency = 1'b1;
-  bit measure_fill = 1'b0;
   int tx_latency_max = -1;
   int rx_latency_max = -1;
-  longint fill_slots = 0;
   longint valid_gaps = 0;
-  longint fill_protocol = 0;
+
+  // Fill: deliveries whose copy left the peer inside its fill window
+  bit rx_flit_mark = 1'b0;
+  bit rx_mark[256];
+  longint fill_delivered = 0;
 
   // Previous cycle
   bit prev_rst_n = 1'b1;
@@ -160,10 +161,6 @@ module tlr_ref_end #(
 
   function automatic int outstanding();
     return int'(8'(wr_ptr - ack_seen - 8'd1));
-  endfunction
-
-  function automatic real fill();
-    return fill_slots == 0 ? 0.0 : 100.0 * real'(fill_protocol) / real'(fill_slots);
   endfunction
 
   // Allow one stored word of a flit to go out as zeros when it is next replayed
@@ -371,10 +368,6 @@ module tlr_ref_end #(
       end
       if (sent_type == TYPE_INIT) active = 1'b0;
       else if (sent_type >= TYPE_PROTOCOL && sent_type < TYPE_INIT) active = 1'b1;
-      if (measure_fill && active && peer_active) begin
-        fill_slots++;
-        if (sent_type == TYPE_PROTOCOL) fill_protocol++;
-      end
     end else if (!sent_in_flit) begin
       fail("m_phy_tx beat without a start mark where a flit must begin");
       return;
@@ -475,6 +468,7 @@ module tlr_ref_end #(
     if (!s_phy_rx_valid) return;
     if (s_phy_rx_sof) begin
       rx_flit[511:0] = s_phy_rx_data;
+      rx_flit_mark = s_phy_rx_mark;
       rx_in_flit = 1'b1;
       rx_beat = 1;
       return;
@@ -495,7 +489,10 @@ module tlr_ref_end #(
     end
     good_received++;
     if (type_code != TYPE_INIT && rx_flit[20]) hear_ack(rx_flit[19:12]);
-    if (type_code == TYPE_PROTOCOL) rx_last_cycle[rx_flit[11:4]] = cycle;
+    if (type_code == TYPE_PROTOCOL) begin
+      rx_last_cycle[rx_flit[11:4]] = cycle;
+      rx_mark[rx_flit[11:4]] = rx_flit_mark;
+    end
   endfunction
 
   // Check deliveries on m_rx
@@ -529,6 +526,7 @@ module tlr_ref_end #(
     rx_expected   = seq + 8'd1;
     delivered_any = 1'b1;
     delivered_total++;
+    if (rx_mark[seq]) fill_delivered++;
     deliver_beat = 1;
   endfunction
 

@@ -80,6 +80,8 @@ module tlr_tb;
   // Channel and model links
   wire         flush_ab;
   wire         flush_ba;
+  wire         mark_ab;
+  wire         mark_ba;
   wire         bad_copy_ab;
   wire [  7:0] bad_copy_seq_ab;
   wire         bad_copy_ba;
@@ -193,9 +195,11 @@ module tlr_tb;
       .in_data     (phy_tx_data_a),
       .in_sof      (phy_tx_sof_a),
       .in_valid    (phy_tx_valid_a && phy_tx_ready_a && rst_n_a),
+      .in_ready    (phy_tx_ready_a),
       .out_data    (phy_rx_data_b),
       .out_sof     (phy_rx_sof_b),
       .out_valid   (phy_rx_valid_b),
+      .out_mark    (mark_ab),
       .bad_copy    (bad_copy_ab),
       .bad_copy_seq(bad_copy_seq_ab)
   );
@@ -208,9 +212,11 @@ module tlr_tb;
       .in_data     (phy_tx_data_b),
       .in_sof      (phy_tx_sof_b),
       .in_valid    (phy_tx_valid_b && phy_tx_ready_b && rst_n_b),
+      .in_ready    (phy_tx_ready_b),
       .out_data    (phy_rx_data_a),
       .out_sof     (phy_rx_sof_a),
       .out_valid   (phy_rx_valid_a),
+      .out_mark    (mark_ba),
       .bad_copy    (bad_copy_ba),
       .bad_copy_seq(bad_copy_seq_ba)
   );
@@ -291,6 +297,7 @@ module tlr_tb;
       .s_phy_rx_data  (phy_rx_data_a),
       .s_phy_rx_sof   (phy_rx_sof_a),
       .s_phy_rx_valid (phy_rx_valid_a),
+      .s_phy_rx_mark  (mark_ba),
       .m_rx_data      (rx_data_a),
       .m_rx_sof       (rx_sof_a),
       .m_rx_valid     (rx_valid_a),
@@ -303,7 +310,6 @@ module tlr_tb;
       .s_apb_pwdata   (apb_pwdata_a),
       .s_apb_pstrb    (apb_pstrb_a),
       .s_apb_pready   (apb_pready_a),
-      .peer_active    (active_b),
       .accept_valid   (accept_valid_a),
       .accept_first   (accept_first_a),
       .accept_index   (accept_index_a),
@@ -332,6 +338,7 @@ module tlr_tb;
       .s_phy_rx_data  (phy_rx_data_b),
       .s_phy_rx_sof   (phy_rx_sof_b),
       .s_phy_rx_valid (phy_rx_valid_b),
+      .s_phy_rx_mark  (mark_ab),
       .m_rx_data      (rx_data_b),
       .m_rx_sof       (rx_sof_b),
       .m_rx_valid     (rx_valid_b),
@@ -344,7 +351,6 @@ module tlr_tb;
       .s_apb_pwdata   (apb_pwdata_b),
       .s_apb_pstrb    (apb_pstrb_b),
       .s_apb_pready   (apb_pready_b),
-      .peer_active    (active_a),
       .accept_valid   (accept_valid_b),
       .accept_first   (accept_first_b),
       .accept_index   (accept_index_b),
@@ -474,10 +480,67 @@ module tlr_tb;
     return first > second ? first : second;
   endfunction
 
+  // Fill per direction
+  // A slot is four cycles with the sender's m_phy_tx_ready high inside the window. A filled slot
+  // is a protocol flit delivered at the far m_rx whose delivered copy started inside the window.
+  bit fill_used = 1'b0;
+  int single_recovery_max = -1;
+  int single_recovery_count = -1;
+
+  function automatic void fill_start();
+    u_chan_ab.window_start();
+    u_chan_ba.window_start();
+    u_ref_a.fill_delivered = 0;
+    u_ref_b.fill_delivered = 0;
+    fill_used = 1'b1;
+    $display("[cycle %0d] fill window opened", cycle);
+  endfunction
+
+  function automatic void fill_stop();
+    u_chan_ab.window_stop();
+    u_chan_ba.window_stop();
+    $display("[cycle %0d] fill window closed", cycle);
+  endfunction
+
+  function automatic longint fill_slots(bit b_to_a);
+    return (b_to_a ? u_chan_ba.ready_cycles : u_chan_ab.ready_cycles) / 4;
+  endfunction
+
+  function automatic longint fill_flits(bit b_to_a);
+    return b_to_a ? u_ref_a.fill_delivered : u_ref_b.fill_delivered;
+  endfunction
+
+  function automatic longint fill_errors(bit b_to_a);
+    return b_to_a ? u_chan_ba.window_damaged : u_chan_ab.window_damaged;
+  endfunction
+
+  function automatic real fill_percent(bit b_to_a);
+    longint slots;
+    slots = fill_slots(b_to_a);
+    return slots == 0 ? 0.0 : 100.0 * real'(fill_flits(b_to_a)) / real'(slots);
+  endfunction
+
+  // Report both directions and fail either below a target
+  function automatic void fill_check(string what, real target);
+    for (int b_to_a = 0; b_to_a < 2; b_to_a++) begin
+      $display("%s: fill %s %0.2f%%, %0d flits in %0d slots, %0d damaged flits", what,
+               b_to_a ? "B to A" : "A to B", fill_percent(b_to_a), fill_flits(b_to_a),
+               fill_slots(b_to_a), fill_errors(b_to_a));
+      if (fill_slots(b_to_a) == 0) tb_fail($sformatf("%s: no fill slot measured", what));
+      else if (fill_percent(b_to_a) < target)
+        tb_fail($sformatf(
+                "%s: fill %s %0.2f%% below %0.0f%%",
+                what,
+                b_to_a ? "B to A" : "A to B",
+                fill_percent(b_to_a),
+                target
+                ));
+    end
+  endfunction
+
   // Print the measurements and the verdict, then stop
   function automatic void end_test();
     string first;
-    real   fill;
     finishing = 1'b1;
     if (checker_errors(first) > 0 && !test_failed) tb_fail(first);
 
@@ -485,11 +548,21 @@ module tlr_tb;
                                                            u_ref_b.tx_latency_max)));
     $display("METRIC rx_latency_max %s", metric_value(max2(u_ref_a.rx_latency_max,
                                                            u_ref_b.rx_latency_max)));
-    $display("METRIC retry_recovery_max %s", metric_value(max2(u_sb_ab.recovery_max,
-                                                               u_sb_ba.recovery_max)));
-    if (u_ref_a.fill_slots > 0 && u_ref_b.fill_slots > 0) begin
-      fill = u_ref_a.fill() < u_ref_b.fill() ? u_ref_a.fill() : u_ref_b.fill();
-      $display("METRIC fill %0.2f", fill);
+    if (single_recovery_count >= 0) begin
+      $display("METRIC retry_recovery_max %s", metric_value(single_recovery_max));
+      $display("METRIC recovery_samples %0d", single_recovery_count);
+    end else begin
+      $display("METRIC retry_recovery_max %s", metric_value(max2(u_sb_ab.recovery_max,
+                                                                 u_sb_ba.recovery_max)));
+      $display("METRIC recovery_samples %0d", u_sb_ab.recoveries + u_sb_ba.recoveries);
+    end
+    if (fill_used) begin
+      $display("METRIC fill_ab %0.2f", fill_percent(1'b0));
+      $display("METRIC fill_ba %0.2f", fill_percent(1'b1));
+      $display("METRIC fill_slots_ab %0d", fill_slots(1'b0));
+      $display("METRIC fill_slots_ba %0d", fill_slots(1'b1));
+      $display("METRIC fill_errors_ab %0d", fill_errors(1'b0));
+      $display("METRIC fill_errors_ba %0d", fill_errors(1'b1));
     end
     $display("METRIC flits_ab %0d", u_sb_ab.delivered);
     $display("METRIC flits_ba %0d", u_sb_ba.delivered);

@@ -11,11 +11,13 @@ module tlr_tb_channel #(
     input wire [511:0] in_data,
     input wire         in_sof,
     input wire         in_valid,
+    input wire         in_ready,
 
     // Beats at the receiver
     output reg [511:0] out_data,
     output reg         out_sof,
     output reg         out_valid,
+    output reg         out_mark,
 
     // Last beat of a damaged protocol flit, whether or not it arrives
     output reg       bad_copy,
@@ -34,12 +36,22 @@ module tlr_tb_channel #(
   int dropped = 0;
   int flits = 0;
 
+  // Fill window: ready cycles at the sender, and a mark on every beat of a flit started inside it
+  // The window opens and closes at a first beat, so that it holds whole flits.
+  bit measure = 1'b0;
+  bit open_due = 1'b0;
+  bit close_due = 1'b0;
+  longint ready_cycles = 0;
+  longint window_flits = 0;
+  longint window_damaged = 0;
+
   // Directed damage requests
   int corrupt_type = -1;
   int corrupt_count = 0;
   int drop_type = -1;
   int drop_count = 0;
   int corrupt_seq_value = -1;
+  int corrupt_seq_left = 0;
   int cut_seq_value = -1;
   int cut_beat = 1;
   int cuts = 0;
@@ -50,6 +62,7 @@ module tlr_tb_channel #(
   bit line_valid[MAX_DELAY];
   bit line_bad[MAX_DELAY];
   bit [7:0] line_seq[MAX_DELAY];
+  bit line_mark[MAX_DELAY];
   int head = 0;
 
   // Damage state of the flit being taken
@@ -58,6 +71,7 @@ module tlr_tb_channel #(
   bit [7:0] flit_seq = '0;
   bit flit_drop = 1'b0;
   bit flit_damaged = 1'b0;
+  bit flit_mark = 1'b0;
   int flip_beat = -1;
   int mark_beat = -1;
   int burst_left = 0;
@@ -75,8 +89,10 @@ module tlr_tb_channel #(
     for (int i = 0; i < MAX_DELAY; i++) begin
       line_valid[i] = 1'b0;
       line_bad[i]   = 1'b0;
+      line_mark[i]  = 1'b0;
     end
     out_valid = 1'b0;
+    out_mark = 1'b0;
     out_sof = 1'b0;
     out_data = '0;
     bad_copy = 1'b0;
@@ -96,7 +112,28 @@ module tlr_tb_channel #(
 
   task automatic corrupt_seq(input int seq);
     corrupt_seq_value = seq;
+    corrupt_seq_left  = 1;
   endtask
+
+  // Damage the next copies of one protocol flit, replays included
+  task automatic corrupt_seq_copies(input int seq, input int copies);
+    corrupt_seq_value = seq;
+    corrupt_seq_left  = copies;
+  endtask
+
+  // Open and close the fill window
+  function automatic void window_start();
+    ready_cycles = 0;
+    window_flits = 0;
+    window_damaged = 0;
+    open_due = 1'b1;
+    close_due = 1'b0;
+  endfunction
+
+  function automatic void window_stop();
+    open_due  = 1'b0;
+    close_due = measure;
+  endfunction
 
   // Move the start mark of one protocol flit: beat 0 loses it, or beat 1 to 3 gains one
   task automatic cut_seq(input int seq, input int at_beat);
@@ -135,7 +172,8 @@ module tlr_tb_channel #(
     end
 
     if (corrupt_seq_value >= 0 && flit_protocol && flit_seq == corrupt_seq_value[7:0]) begin
-      corrupt_seq_value = -1;
+      corrupt_seq_left--;
+      if (corrupt_seq_left <= 0) corrupt_seq_value = -1;
       corrupt = 1'b1;
     end else if (corrupt_count > 0 && (corrupt_type < 0 || corrupt_type == type_code)) begin
       corrupt_count--;
@@ -162,6 +200,12 @@ module tlr_tb_channel #(
       corrupted++;
       flit_damaged = 1'b1;
     end
+
+    flit_mark = measure;
+    if (measure) begin
+      window_flits++;
+      if (flit_damaged) window_damaged++;
+    end
   endfunction
 
   // Take, damage and delay beats
@@ -186,8 +230,17 @@ module tlr_tb_channel #(
     out_data <= line_data[tail];
     out_sof <= line_sof[tail] && line_valid[tail];
     out_valid <= line_valid[tail];
+    out_mark <= line_mark[tail] && line_valid[tail];
     bad_copy <= line_bad[tail];
     bad_copy_seq <= line_seq[tail];
+
+    if (in_valid && in_sof && !flush) begin
+      if (open_due) measure = 1'b1;
+      if (close_due) measure = 1'b0;
+      open_due  = 1'b0;
+      close_due = 1'b0;
+    end
+    if (measure && in_ready) ready_cycles++;
 
     data = in_data;
     keep = in_valid && !flush;
@@ -204,7 +257,10 @@ module tlr_tb_channel #(
       if (burst_left > 0) begin
         data = flip_one(data);
         burst_left--;
-        if (!flit_damaged) corrupted++;
+        if (!flit_damaged) begin
+          corrupted++;
+          if (flit_mark) window_damaged++;
+        end
         flit_damaged = 1'b1;
       end
       mark = beat == 3 && flit_damaged && flit_protocol;
@@ -217,6 +273,7 @@ module tlr_tb_channel #(
     line_valid[head] = keep;
     line_bad[head] = mark;
     line_seq[head] = flit_seq;
+    line_mark[head] = flit_mark;
   end
 
 endmodule

@@ -53,8 +53,6 @@ endtask
 // Measure latency and fill with both agents always offering
 task automatic test_full_rate();
   int flits = 3000;
-  real fill_a;
-  real fill_b;
   longint gaps_a;
   longint gaps_b;
   tb_reset_both();
@@ -64,30 +62,21 @@ task automatic test_full_rate();
 
   // Measure fill while both agents are offering
   wait_both_sent(200);
-  u_ref_a.measure_fill = 1'b1;
-  u_ref_b.measure_fill = 1'b1;
+  fill_start();
   gaps_a = u_ref_a.valid_gaps;
   gaps_b = u_ref_b.valid_gaps;
-  $display("[cycle %0d] fill measurement started", cycle);
   wait_both_sent(flits - 200);
-  u_ref_a.measure_fill = 1'b0;
-  u_ref_b.measure_fill = 1'b0;
+  fill_stop();
   gaps_a = u_ref_a.valid_gaps - gaps_a;
   gaps_b = u_ref_b.valid_gaps - gaps_b;
-  $display("[cycle %0d] fill measurement stopped", cycle);
 
   wait_delivered(flits, flits, 100_000);
   wait_drained(20_000);
 
   // Check the targets
-  fill_a = u_ref_a.fill();
-  fill_b = u_ref_b.fill();
   $display("full_rate: transmit latency %0d and %0d, receive latency %0d and %0d",
            u_ref_a.tx_latency_max, u_ref_b.tx_latency_max, u_ref_a.rx_latency_max,
            u_ref_b.rx_latency_max);
-  $display("full_rate: fill %0.2f%% (%0d of %0d) and %0.2f%% (%0d of %0d)", fill_a,
-           u_ref_a.fill_protocol, u_ref_a.fill_slots, fill_b, u_ref_b.fill_protocol,
-           u_ref_b.fill_slots);
   if (u_ref_a.tx_latency_max > 2 || u_ref_b.tx_latency_max > 2)
     tb_fail($sformatf(
             "transmit latency %0d, target 2", max2(u_ref_a.tx_latency_max, u_ref_b.tx_latency_max)
@@ -96,7 +85,7 @@ task automatic test_full_rate();
     tb_fail($sformatf(
             "receive latency %0d, target 3", max2(u_ref_a.rx_latency_max, u_ref_b.rx_latency_max)));
   if (u_ref_a.tx_latency_max < 0 || u_ref_a.rx_latency_max < 0) tb_fail("no latency sample taken");
-  if (fill_a < 99.0 || fill_b < 99.0) tb_fail("fill below the 99% target");
+  fill_check("full_rate", 99.0);
   if (gaps_a + gaps_b > 0)
     tb_fail($sformatf("m_phy_tx_valid low for %0d and %0d cycles while active", gaps_a, gaps_b));
 endtask

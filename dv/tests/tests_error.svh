@@ -61,13 +61,6 @@ longint damage_cycles[$];
 int damage_seen_ab = 0;
 int damage_seen_ba = 0;
 
-// Fill over both transmit wires
-bit fill_enable = 1'b0;
-longint fill_slots = 0;
-longint fill_protocol = 0;
-longint fill_end_slots[2];
-longint fill_end_protocol[2];
-
 longint watch_cycle = 0;
 
 // Loop bounds kept in variables so that Verilator does not unroll the test loops
@@ -104,14 +97,6 @@ function automatic void watch_take(int e, int side, bit sof, logic [511:0] data)
   watch_last_seq[e][side][type_code]   = watch_header[e][side][11:4];
   watch_last_ack[e][side][type_code]   = watch_header[e][side][19:12];
 
-  if (side == SIDE_TX && fill_enable) begin
-    fill_slots++;
-    fill_end_slots[e]++;
-    if (type_code == FLIT_PROTOCOL) begin
-      fill_protocol++;
-      fill_end_protocol[e]++;
-    end
-  end
   if (side == SIDE_DELIVER) close_recovery(e, watch_header[e][side][11:4]);
 endfunction
 
@@ -367,8 +352,6 @@ endtask
 
 // Random errors in both directions
 task automatic test_random(input string name, input int flits, input bit check_fill);
-  int percent_x10;
-  int end_percent_x10[2];
   if (u_chan_ab.error_ppm == 0 && u_chan_ab.burst_ppm == 0 && u_chan_ab.drop_ppm == 0) begin
     u_chan_ab.error_ppm = 1000;
     u_chan_ba.error_ppm = 1000;
@@ -376,52 +359,30 @@ task automatic test_random(input string name, input int flits, input bit check_f
   $display("%s: %0d flits each way, error %0d ppm, burst %0d ppm, drop %0d ppm", name, flits,
            u_chan_ab.error_ppm, u_chan_ab.burst_ppm, u_chan_ab.drop_ppm);
   error_bring_up();
-  fill_slots = 0;
-  fill_protocol = 0;
-  for (int e = 0; e < 2; e++) begin
-    fill_end_slots[e] = 0;
-    fill_end_protocol[e] = 0;
-  end
-  fill_enable = 1'b1;
   u_agent_a.start_random(flits, 1'b1);
   u_agent_b.start_random(flits, 1'b1);
-  while (u_agent_a.to_send > 0 || u_agent_b.to_send > 0) begin
+
+  // Measure fill while both agents still have flits to offer
+  wait_both_sent(100);
+  fill_start();
+  while (u_agent_a.to_send > 100 && u_agent_b.to_send > 100) begin
     wait_cycles(100);
     if (u_agent_a.sent_count % 1000 < 25)
-      $display("[%0t] sent %0d and %0d", $time, u_agent_a.sent_count, u_agent_b.sent_count);
+      $display("[cycle %0d] sent %0d and %0d", cycle, u_agent_a.sent_count, u_agent_b.sent_count);
   end
-  fill_enable = 1'b0;
+  fill_stop();
+  while (u_agent_a.to_send > 0 || u_agent_b.to_send > 0) wait_cycles(100);
   u_chan_ab.quiet = 1'b1;
   u_chan_ba.quiet = 1'b1;
   wait_quiet_delivery(100000);
-  percent_x10 = fill_slots > 0 ? int'(fill_protocol * 1000 / fill_slots) : 0;
-  $display("%s: fill %0d.%0d%% over %0d slots, %0d damaged flits", name, percent_x10 / 10,
-           percent_x10 % 10, fill_slots,
+
+  $display("%s: %0d damaged flits in all", name,
            u_chan_ab.corrupted + u_chan_ab.dropped + u_chan_ba.corrupted + u_chan_ba.dropped);
   $display("%s: retry recovery max %0d cycles over %0d single errors, %0d over all %0d", name,
            recovery_clean_max, recovery_clean_samples, recovery_max, recovery_samples);
-  if (check_fill)
-    expect_that(
-        percent_x10 >= FILL_TARGET_PERCENT * 10, $sformatf(
-        "fill %0d.%0d%% below %0d%%", percent_x10 / 10, percent_x10 % 10, FILL_TARGET_PERCENT));
-
-  // Hold each direction to the target on its own
-  for (int e = 0; e < 2; e++) begin
-    end_percent_x10[e] = fill_end_slots[e] > 0 ?
-        int'(fill_end_protocol[e] * 1000 / fill_end_slots[e]) : 0;
-    $display("%s: fill from end %s %0d.%0d%% over %0d slots", name, end_name(e),
-             end_percent_x10[e] / 10, end_percent_x10[e] % 10, fill_end_slots[e]);
-    if (check_fill)
-      expect_that(end_percent_x10[e] >= FILL_TARGET_PERCENT * 10, $sformatf(
-                  "fill from end %s %0d.%0d%% below %0d%%",
-                  end_name(
-                      e
-                  ),
-                  end_percent_x10[e] / 10,
-                  end_percent_x10[e] % 10,
-                  FILL_TARGET_PERCENT
-                  ));
-  end
+  if (check_fill) fill_check(name, real'(FILL_TARGET_PERCENT));
+  single_recovery_max   = recovery_clean_max;
+  single_recovery_count = recovery_clean_samples;
   expect_that(recovery_clean_samples > 0, "no single-error recovery was measured");
   expect_that(recovery_clean_max <= RECOVERY_TARGET, $sformatf(
               "retry recovery %0d cycles over %0d", recovery_clean_max, RECOVERY_TARGET));
