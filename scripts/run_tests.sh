@@ -8,12 +8,20 @@ cd "$root" || exit 1
 
 build_dir=${BUILD_DIR:-build/tb}
 file_list=${TB_FILELIST:-dv/tb/tb.f}
-test_timeout=${TEST_TIMEOUT:-300}
-test_lists=$(ls dv/tests/*.list | grep -v known_issues.list)
+test_timeout=${TEST_TIMEOUT:-1200}
+jobs=${TEST_JOBS:-$(nproc)}
 known_list=dv/tests/known_issues.list
 log_dir=$build_dir/logs
+result_dir=$build_dir/results
+history=$build_dir/durations.txt
+start_all=$(date +%s)
 
-mkdir -p "$log_dir"
+# Read the soak list first, so its long seeds lead when there is no history
+test_lists=$(ls dv/tests/*.list | grep -v known_issues.list |
+  awk '/tests_soak/ { print; next } { rest = rest $0 "\n" } END { printf "%s", rest }')
+
+mkdir -p "$log_dir" "$result_dir"
+rm -f "$history.new"
 
 # Build once
 # Every test task is inlined into one initial process, so split the generated
@@ -32,6 +40,8 @@ if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -O2 \
   exit 1
 fi
 binary=$build_dir/obj/tlr_tb
+build_seconds=$(($(date +%s) - start_all))
+echo "Built in ${build_seconds} s"
 
 # Known issues match on the test name and, if given, the seed
 is_known() {
@@ -48,61 +58,128 @@ metric() {
   echo "${value:--}"
 }
 
-passed=0
-failed=0
-unexpected=0
-table=()
-
-while read -r name seed args; do
-  case "$name" in '' | \#*) continue ;; esac
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$name"; then
-    continue
-  fi
-
-  # Run one test
-  log=$log_dir/${name}_${seed}.log
-  echo "Running $name seed $seed $args"
+# Run one test and leave its verdict in the results folder
+run_one() {
+  local name=$1 seed=$2 args=$3
+  local log=$log_dir/${name}_${seed}.log
+  local result_file=$result_dir/${name}_${seed}
+  local start status seconds result reason
+  local coverage_file=()
+  [ -n "${COVERAGE_DIR:-}" ] &&
+    coverage_file=(+verilator+coverage+file+"$COVERAGE_DIR/${name}_${seed}.dat")
   start=$(date +%s)
   # shellcheck disable=SC2086
-  coverage_file=()
-  [ -n "${COVERAGE_DIR:-}" ] && coverage_file=(+verilator+coverage+file+"$COVERAGE_DIR/${name}_${seed}.dat")
   timeout "$test_timeout" "$binary" +TEST="$name" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" "${coverage_file[@]}" $args >"$log" 2>&1 </dev/null
   status=$?
   seconds=$(($(date +%s) - start))
 
   # Judge by the verdict line
+  reason=""
   if grep -q "^TEST PASSED $name\$" "$log" && [ $status -eq 0 ]; then
     result=passed
-    passed=$((passed + 1))
   else
-    failed=$((failed + 1))
     reason=$(grep -m1 "^TEST FAILED" "$log" | sed "s/^TEST FAILED $name: //")
     [ $status -eq 124 ] && reason="wall clock timeout after ${test_timeout} s"
     [ -z "$reason" ] && reason="no verdict (exit status $status)"
     if is_known "$name" "$seed"; then
       result=known
-      echo "  known issue: $reason"
     else
       result=FAILED
-      unexpected=$((unexpected + 1))
-      echo "  failed: $reason"
     fi
   fi
-  echo "  $result in ${seconds} s"
+  printf '%s %s %s\n' "$result" "$seconds" "$reason" >"$result_file"
+  if [ -n "$reason" ]; then
+    echo "Finished $name seed $seed: $result in ${seconds} s ($reason)"
+  else
+    echo "Finished $name seed $seed: $result in ${seconds} s"
+  fi
+}
 
-  table+=("$(printf '%-18s %6s %-7s %6s %6s %8s %7s %9s %5s' "$name" "$seed" "$result" \
-    "$(metric "$log" tx_latency_max)" "$(metric "$log" rx_latency_max)" \
-    "$(metric "$log" retry_recovery_max)" "$(metric "$log" fill)" \
-    "$(metric "$log" cycles)" "$seconds")")
+# Collect the selected entries in list order
+names=()
+seeds=()
+arguments=()
+while read -r name seed args; do
+  case "$name" in '' | \#*) continue ;; esac
+  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$name"; then
+    continue
+  fi
+  names+=("$name")
+  seeds+=("$seed")
+  arguments+=("$args")
 done < <(cat $test_lists)
 
-# Summarize
+# Start the longest first, by the seconds each took last time
+order=$(for i in "${!names[@]}"; do
+  secs=""
+  [ -f "$history" ] &&
+    secs=$(awk -v n="${names[$i]}" -v s="${seeds[$i]}" '$1 == n && $2 == s { v = $3 } END { print v }' \
+      "$history")
+  echo "$i ${secs:-0}"
+done | sort -s -k2,2nr | awk '{ print $1 }')
+
+echo "Running ${#names[@]} tests with $jobs jobs"
+for i in $order; do
+  rm -f "$result_dir/${names[$i]}_${seeds[$i]}"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  echo "Running ${names[$i]} seed ${seeds[$i]} ${arguments[$i]}"
+  run_one "${names[$i]}" "${seeds[$i]}" "${arguments[$i]}" &
+done
+wait
+
+# Summarize in list order
+passed=0
+failed=0
+unexpected=0
+width=4
+for name in "${names[@]}"; do [ ${#name} -gt $width ] && width=${#name}; done
+format="%-${width}s %6s %-7s %6s %6s %8s %7s %7s %7s %8s %8s %9s %5s\n"
 echo
-printf '%-18s %6s %-7s %6s %6s %8s %7s %9s %5s\n' test seed result tx_lat rx_lat recovery fill \
-  cycles secs
-for row in "${table[@]}"; do echo "$row"; done
+# shellcheck disable=SC2059
+printf "$format" test seed result tx_lat rx_lat recovery samples fill_ab fill_ba slots_ab \
+  slots_ba cycles secs
+for i in "${!names[@]}"; do
+  name=${names[$i]}
+  seed=${seeds[$i]}
+  log=$log_dir/${name}_${seed}.log
+  result_file=$result_dir/${name}_${seed}
+  if [ -f "$result_file" ]; then
+    read -r result seconds reason <"$result_file"
+  else
+    result=FAILED
+    seconds=-
+    reason="no result"
+  fi
+  case "$result" in
+    passed) passed=$((passed + 1)) ;;
+    known) failed=$((failed + 1)) ;;
+    *)
+      failed=$((failed + 1))
+      unexpected=$((unexpected + 1))
+      ;;
+  esac
+  [ "$seconds" != - ] && echo "$name $seed $seconds" >>"$history.new"
+  # shellcheck disable=SC2059
+  printf "$format" "$name" "$seed" "$result" \
+    "$(metric "$log" tx_latency_max)" "$(metric "$log" rx_latency_max)" \
+    "$(metric "$log" retry_recovery_max)" "$(metric "$log" recovery_samples)" \
+    "$(metric "$log" fill_ab)" "$(metric "$log" fill_ba)" \
+    "$(metric "$log" fill_slots_ab)" "$(metric "$log" fill_slots_ba)" \
+    "$(metric "$log" cycles)" "$seconds"
+done
+
+# Keep the seconds of tests not run this time
+if [ -f "$history.new" ]; then
+  [ -f "$history" ] && awk 'NR == FNR { seen[$1 " " $2] = 1; next } !(($1 " " $2) in seen)' \
+    "$history.new" "$history" >>"$history.new"
+  mv "$history.new" "$history"
+fi
+
 echo
 echo "Targets: tx_lat <= 2, rx_lat <= 3, recovery <= 168, fill >= 99 error-free, >= 93 at 1e-3"
+echo "Wall time $(($(date +%s) - start_all)) s (build ${build_seconds} s) with $jobs jobs"
 echo "$passed passed, $failed failed"
 [ $unexpected -eq 0 ]
