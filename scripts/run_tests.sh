@@ -16,9 +16,7 @@ result_dir=$build_dir/results
 history=$build_dir/durations.txt
 start_all=$(date +%s)
 
-# Read the soak list first, so its long seeds lead when there is no history
-test_lists=$(ls dv/tests/*.list | grep -v known_issues.list |
-  awk '/tests_soak/ { print; next } { rest = rest $0 "\n" } END { printf "%s", rest }')
+test_lists=$(ls dv/tests/*.list | grep -v known_issues.list)
 
 mkdir -p "$log_dir" "$result_dir"
 rm -f "$history.new"
@@ -100,23 +98,29 @@ run_one() {
 names=()
 seeds=()
 arguments=()
-while read -r name seed args; do
-  case "$name" in '' | \#*) continue ;; esac
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$name"; then
-    continue
-  fi
-  names+=("$name")
-  seeds+=("$seed")
-  arguments+=("$args")
-done < <(cat $test_lists)
+soak=()
+for list in $test_lists; do
+  while read -r name seed args; do
+    case "$name" in '' | \#*) continue ;; esac
+    if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$name"; then
+      continue
+    fi
+    names+=("$name")
+    seeds+=("$seed")
+    arguments+=("$args")
+    case "$list" in *tests_soak.list) soak+=(1) ;; *) soak+=(0) ;; esac
+  done <"$list"
+done
 
 # Start the longest first, by the seconds each took last time
+# A soak entry never timed before goes first, and any other after the timed ones.
 order=$(for i in "${!names[@]}"; do
   secs=""
   [ -f "$history" ] &&
-    secs=$(awk -v n="${names[$i]}" -v s="${seeds[$i]}" '$1 == n && $2 == s { v = $3 } END { print v }' \
-      "$history")
-  echo "$i ${secs:-0}"
+    secs=$(awk -v n="${names[$i]}" -v s="${seeds[$i]}" \
+      '$1 == n && $2 == s { v = $3 } END { print v }' "$history")
+  [ -z "$secs" ] && secs=$((soak[i] ? 100000 : 0))
+  echo "$i $secs"
 done | sort -s -k2,2nr | awk '{ print $1 }')
 
 echo "Running ${#names[@]} tests with $jobs jobs"
