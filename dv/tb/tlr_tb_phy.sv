@@ -20,6 +20,7 @@ module tlr_tb_phy (
   localparam int STALL_PATTERN = 0;
   localparam int STALL_RANDOM = 1;
   localparam int STALL_NONE = 2;
+  localparam int STALL_BURST = 3;
 
   int retrain_cycles = 200;
   int stall_mode = STALL_PATTERN;
@@ -39,6 +40,8 @@ module tlr_tb_phy (
   int retrain_left_b = 0;
   bit armed_a = 1'b1;
   bit armed_b = 1'b1;
+  int stall_left_a = 0;
+  int stall_left_b = 0;
 
   initial begin
     string mode;
@@ -48,6 +51,7 @@ module tlr_tb_phy (
         "pattern": stall_mode = STALL_PATTERN;
         "random":  stall_mode = STALL_RANDOM;
         "none":    stall_mode = STALL_NONE;
+        "burst":   stall_mode = STALL_BURST;
         default: begin
           errors++;
           first_error = {"phy: unknown PHY_STALL mode ", mode};
@@ -79,6 +83,19 @@ module tlr_tb_phy (
       STALL_NONE:   return 1'b1;
       default:      return ((cycle + phase) % 16) != 0;
     endcase
+  endfunction
+
+  // Hold ready low for runs of 1 to 12 cycles, starting in one cycle in 64
+  function automatic bit ready_burst(inout int left);
+    if (left > 0) begin
+      left--;
+      return 1'b0;
+    end
+    if ($urandom_range(63) == 0) begin
+      left = $urandom_range(11);
+      return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   always @(posedge clk) begin
@@ -126,9 +143,14 @@ module tlr_tb_phy (
     flush_ab <= down || retrain_left_a > 0 || retrain_left_b > 0;
     flush_ba <= down || retrain_left_a > 0 || retrain_left_b > 0;
 
-    // Take beats 15 cycles in 16
-    tx_ready_a <= ready_slot(phase_a);
-    tx_ready_b <= ready_slot(phase_b);
+    // Take beats 15 cycles in 16, or in bursts
+    if (stall_mode == STALL_BURST) begin
+      tx_ready_a <= ready_burst(stall_left_a);
+      tx_ready_b <= ready_burst(stall_left_b);
+    end else begin
+      tx_ready_a <= ready_slot(phase_a);
+      tx_ready_b <= ready_slot(phase_b);
+    end
   end
 
 endmodule

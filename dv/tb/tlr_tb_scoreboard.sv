@@ -60,6 +60,12 @@ module tlr_tb_scoreboard #(
     return count;
   endfunction
 
+  // Tell whether a flit with this seq is accepted and not yet delivered
+  function automatic bit waiting(bit [7:0] seq);
+    foreach (expected[i]) if (!expected[i].orphan && expected[i].seq == seq) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Mark every flit in flight as possibly lost
   function automatic void flush();
     foreach (expected[i]) expected[i].orphan = 1'b1;

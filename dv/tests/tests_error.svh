@@ -103,6 +103,9 @@ endfunction
 // Open and close recovery measurements
 function automatic void open_recovery(int e, int seq);
   if (recovery_open[e][seq]) return;
+
+  // Skip a damaged duplicate of a delivered flit, or its seq would next close 256 flits later
+  if (!(e ? u_sb_ab.waiting(8'(seq)) : u_sb_ba.waiting(8'(seq)))) return;
   recovery_open[e][seq]  = 1'b1;
   recovery_start[e][seq] = watch_cycle;
 endfunction
