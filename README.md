@@ -51,10 +51,15 @@ software the counters, logs, interrupt and error injection.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the released build and the reduced build (`SEQ_W=4`, `WINDOW=4`) |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds |
+| `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds, `TEST_JOBS` at a time (all cores by default) |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis by the stock flow and slow-corner timing before placement (outside CI; needs `FLOW_HOME`) |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test (outside CI) |
+
+One `make test` was measured with `TEST_JOBS=4` on a shared 8-core machine at
+21 minutes, 7 of them in the build. Its tests used 1,000 CPU seconds in all, and
+the longest (`soak_fill`) 118 seconds. Each test's log and seconds are kept in
+`build/tb/logs` and in the summary table.
 
 `make elab` and `make synth` read the macro Liberty files from the
 OpenROAD-flow-scripts installation named by `FLOW_HOME`. The tests need
@@ -70,10 +75,11 @@ measured by the testbench, which fails a test that misses one.
 | --- | --- | --- | --- |
 | First beat on `s_tx` to first beat on `m_phy_tx`, error-free | at most 2 cycles | 2 cycles | `make test` (`full_rate`) |
 | Last received beat to first beat on `m_rx` | at most 3 cycles | 3 cycles | `make test` (every test) |
-| Protocol flits in offered PHY slots, error-free | at least 99% | 100.00% | `make test` (`full_rate`) |
-| Protocol flits in offered PHY slots, one flit error in 1,000 each way | at least 93% | 98.0% to 99.6% per direction | `make test` (`err_random`) |
-| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 159 cycles worst | `make test` (`err_random`) |
+| Offered PHY flit slots filled by a delivered protocol flit, per direction, error-free | at least 99% | 100.00% each way (2,600 slots) | `make test` (`full_rate`) |
+| The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.33% and 96.40% (103,547 slots each way, 106 and 103 damaged flits), 96.84% and 96.13% with random PHY stalls | `make test` (`soak_fill`) |
+| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 164 cycles worst over 568 single errors | `make test` (`soak_fill` and the `soak` seeds at 64 cycles each way) |
 | The same with both directions failing at once | at most 168 cycles | 160 cycles worst | `make test` (`err_both_directions`) |
+| Random soak: 20 seeds of 20,000 to 24,000 flits each way, each with its own channel delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
 | Cells after synthesis, ASAP7 | none set | 64,412 | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +289 ps (worst path: APB address to read data, port to port) | `make synth` |
 | Message model, pipeline model | pass | pass (3.9 million, 1.6 million and 0.22 million states) | `make model` |
@@ -112,5 +118,11 @@ feature not built yet.
 - A first beat offered while idle flits are being sent waits for the next flit
   boundary, so the time from valid to the PHY is 2 to 5 cycles; the time from
   acceptance is always 2.
+- After an init exchange with flits outstanding, each end sends one or two
+  idle flits ahead of its init replay. Their sequence number is the next one to
+  assign, so the peer takes them as a lost flit and sends a retry request, and
+  every outstanding flit is replayed a second time. Delivery stays exactly once
+  and in order, but each link drop or retrain costs a redundant replay of up to
+  64 flits (seen in `soak` seed 1005 around cycle 77000).
 - No test in `make test` fails at this commit, so `dv/tests/known_issues.list`
   is empty.
