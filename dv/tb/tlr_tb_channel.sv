@@ -42,7 +42,6 @@ module tlr_tb_channel #(
   bit open_due = 1'b0;
   bit close_due = 1'b0;
   longint ready_cycles = 0;
-  longint window_flits = 0;
   longint window_damaged = 0;
 
   // Directed damage requests
@@ -124,7 +123,6 @@ module tlr_tb_channel #(
   // Open and close the fill window
   function automatic void window_start();
     ready_cycles = 0;
-    window_flits = 0;
     window_damaged = 0;
     open_due = 1'b1;
     close_due = 1'b0;
@@ -202,10 +200,7 @@ module tlr_tb_channel #(
     end
 
     flit_mark = measure;
-    if (measure) begin
-      window_flits++;
-      if (flit_damaged) window_damaged++;
-    end
+    if (measure && flit_damaged) window_damaged++;
   endfunction
 
   // Take, damage and delay beats

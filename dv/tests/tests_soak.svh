@@ -65,6 +65,9 @@ task automatic soak_retrain(input int receiver);
   $display("[cycle %0d] soak: end %s retrains", cycle, end_name(receiver));
   soak_note_disturbance();
   soak_retrains_at[receiver]++;
+
+  // Let the models see the request before waiting for the link to come back
+  wait_cycles(2);
   soak_wait_active("a retrain");
   soak_note_disturbance();
 endtask

@@ -77,7 +77,7 @@ measured by the testbench, which fails a test that misses one.
 | Last received beat to first beat on `m_rx` | at most 3 cycles | 3 cycles | `make test` (every test) |
 | Offered PHY flit slots filled by a delivered protocol flit, per direction, error-free | at least 99% | 100.00% each way (2,600 slots) | `make test` (`full_rate`) |
 | The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.33% and 96.40% (103,547 slots each way, 106 and 103 damaged flits), 96.84% and 96.13% with random PHY stalls | `make test` (`soak_fill`) |
-| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 164 cycles worst over 568 single errors | `make test` (`soak_fill` and the `soak` seeds at 64 cycles each way) |
+| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 164 cycles worst over 567 single errors | `make test` (`soak_fill` and the `soak` seeds at 64 cycles each way) |
 | The same with both directions failing at once | at most 168 cycles | 160 cycles worst | `make test` (`err_both_directions`) |
 | Random soak: 20 seeds of 20,000 to 24,000 flits each way, each with its own channel delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
 | Cells after synthesis, ASAP7 | none set | 64,412 | `make synth` |
