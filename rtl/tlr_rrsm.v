@@ -47,6 +47,7 @@ module tlr_rrsm #(
 
   reg              ack_pending_reg;
   reg  [SEQ_W-1:0] ack_seq_reg;
+  reg  [SEQ_W-1:0] req_seq_reg;
   reg              rewind_pending_reg;
   reg  [SEQ_W-1:0] rewind_seq_reg;
   reg              req_check_reg;
@@ -60,8 +61,7 @@ module tlr_rrsm #(
 
   // Decode requests
   wire             active = (link_state == LINK_ACTIVE);
-  wire             request = active && rx_retry_req;
-  wire             start = request || link_activate;
+  wire             asked = active && rx_retry_req;
   wire             ack_chosen = tx_boundary && (tx_sel == SRC_RETRY_ACK);
 
   // Check a sequence number against the outstanding range
@@ -78,9 +78,15 @@ module tlr_rrsm #(
     end
   endfunction
 
-  // Check the request one cycle late, after the buffer has applied the
-  // acknowledge carried by the same flit. ack_seq_reg still holds X then.
-  wire req_outside = outside_window(ack_seq_reg, ack_ptr, wr_ptr);
+  // Answer and rewind only for a request inside the window, checked in the
+  // verdict cycle so the retry acknowledge is not delayed. The request's own
+  // acknowledge is X - 1, so applying it first cannot change the outcome.
+  wire request = asked && !outside_window(rx_seq, ack_ptr, wr_ptr);
+  wire start = request || link_activate;
+
+  // Check the request again one cycle late for the fatal error, after the
+  // buffer has applied the acknowledge carried by the same flit
+  wire req_outside = outside_window(req_seq_reg, ack_ptr, wr_ptr);
 
   // Check the peer's expected number one cycle after activation, once an
   // acknowledge taken in the activation cycle has reached ack_ptr. A number
@@ -96,8 +102,8 @@ module tlr_rrsm #(
   // pending registers, so the request and the rewind reach it in the
   // verdict cycle. Hold the rewind in the activation cycle because its
   // target is chosen in the next one.
-  assign rrsm_ack_req = active && (ack_pending_reg || rx_retry_req);
-  assign rrsm_ack_seq = rx_retry_req ? rx_seq : ack_seq_reg;
+  assign rrsm_ack_req = (active && ack_pending_reg) || request;
+  assign rrsm_ack_seq = request ? rx_seq : ack_seq_reg;
   assign rewind_pending = rewind_pending_reg || start;
   assign rewind = active && tx_boundary && rewind_pending && !link_activate;
   assign rewind_seq = request ? rx_seq : (init_target_reg ? init_target : rewind_seq_reg);
@@ -116,7 +122,7 @@ module tlr_rrsm #(
     end else begin
       ack_pending_reg <= rrsm_ack_req && !ack_chosen;
       rewind_pending_reg <= rewind_pending && !rewind;
-      req_check_reg <= request;
+      req_check_reg <= asked;
       req_window_error_reg <= req_check_reg && req_outside;
       init_check_reg <= link_activate;
       init_target_reg <= link_activate && !request;
@@ -129,6 +135,10 @@ module tlr_rrsm #(
   always @(posedge clk) begin
     if (request) begin
       ack_seq_reg <= rx_seq;
+    end
+
+    if (asked) begin
+      req_seq_reg <= rx_seq;
     end
 
     if (link_activate) begin
