@@ -36,8 +36,7 @@ module tlr_rrsm_sva #(
 
   wire run = rst_n && !link_reset;
   wire active = link_state == LINK_ACTIVE;
-  wire request = active && rx_retry_req;
-  wire start = request || link_activate;
+  wire asked = active && rx_retry_req;
   wire ack_chosen = tx_boundary && tx_sel == SRC_RETRY_ACK;
   wire [SEQ_W-1:0] outstanding = wr_ptr - ack_ptr;
 
@@ -59,6 +58,10 @@ module tlr_rrsm_sva #(
   reg              init_own_reg;
   reg  [SEQ_W-1:0] init_seq_reg;
   reg              init_fail_reg;
+
+  // Only a request inside the window is answered and rewound
+  wire request = asked && outside(rx_seq, ack_ptr, wr_ptr) == 1'b0;
+  wire start = request || link_activate;
 
   // Pick the activation target from the pointers one cycle after activation
   wire             init_inside = !outside(init_seq_reg, ack_ptr, wr_ptr);
@@ -82,7 +85,7 @@ module tlr_rrsm_sva #(
       init_own_reg <= 1'b0;
       init_fail_reg <= 1'b0;
     end else begin
-      check_reg <= request;
+      check_reg <= asked;
       req_fail_reg <= check_reg && outside(check_seq_reg, ack_ptr, wr_ptr);
       init_check_reg <= link_activate;
       init_own_reg <= link_activate && !request;
