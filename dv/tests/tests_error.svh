@@ -806,30 +806,37 @@ task automatic test_drop_in_bring_up();
   end
 endtask
 
-// Double-bit upset in a buffered flit, hit by the replay
+// Double-bit upset in a buffered flit, hit by the replay after two good flits
 task automatic test_ecc_double();
   int seq;
+  int upset;
   int state;
   int expected;
   int wr_ptr;
   int ack_ptr;
+  int delivered;
   logic [31:0] log;
   error_bring_up();
   send_and_settle(70, 0);
   u_agent_a.start_random(60, 1'b1);
   wait_cycles(40);
+
+  // Corrupt flit seq in the channel so the replay starts two flits ahead of the upset one
   seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 4) & 255;
+  upset = (seq + 2) & 255;
   u_chan_ab.corrupt_seq(seq);
-  while (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] != seq) @(posedge clk);
+  while (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] != upset) @(posedge clk);
   wait_cycles(8);
 
   // Flip two bits of one lane of beat 2 in the stored copy
-  $display("[%0t] flip two stored bits of flit %0d", $time, seq);
-  allow_uncorrectable(0, seq, 2, 3);
-  flip_stored_bit(1'b0, {seq[5:0], 2'd2}, 64 * 3 + 5);
-  flip_stored_bit(1'b0, {seq[5:0], 2'd2}, 64 * 3 + 40);
+  $display("[%0t] replay from flit %0d, flip two stored bits of flit %0d", $time, seq, upset);
+  allow_uncorrectable(0, upset, 2, 3);
+  flip_stored_bit(1'b0, {upset[5:0], 2'd2}, 64 * 3 + 5);
+  flip_stored_bit(1'b0, {upset[5:0], 2'd2}, 64 * 3 + 40);
   wait_state(0, STATE_FATAL, 3000, "the double-bit upset");
-  wait_cycles(200);
+  wait_cycles(u_chan_ab.delay + 200);
+
+  // Check the fatal log and counters of A
   reg_read(0, ADDR_FATAL_LOG, log);
   link_status(0, state, expected, wr_ptr, ack_ptr);
   $display("[%0t] fatal log %08h", $time, log);
@@ -838,8 +845,22 @@ task automatic test_ecc_double();
               "fatal log acknowledge pointer %0d, expected %0d", log[15:8], seq));
   expect_fatal_log(0, log);
   reg_expect(0, ADDR_CNT_ECC_UNCORR, 32'hFFFF_FFFF, 1, "one uncorrectable word");
+  reg_expect(0, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, 1, "one replay");
   reg_expect(0, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 1, "one fatal error");
   reg_expect(0, ADDR_INT_STATUS, 32'h4, 32'h4, "high severity status");
+
+  // Check that B took the two good replayed flits and nothing from the upset one on
+  link_status(1, state, expected, wr_ptr, ack_ptr);
+  delivered = watch_count[1][SIDE_DELIVER][FLIT_PROTOCOL];
+  $display("[%0t] B expects flit %0d after %0d deliveries, last delivered %0d", $time, expected,
+           delivered, watch_last_seq[1][SIDE_DELIVER][FLIT_PROTOCOL]);
+  expect_that(watch_last_seq[1][SIDE_DELIVER][FLIT_PROTOCOL] == ((upset - 1) & 255),
+              $sformatf("last flit delivered at B is %0d, expected %0d",
+                        watch_last_seq[1][SIDE_DELIVER][FLIT_PROTOCOL], (upset - 1) & 255));
+  expect_that(expected == upset, $sformatf("B expects flit %0d, expected %0d", expected, upset));
+  wait_cycles(1000);
+  expect_that(watch_count[1][SIDE_DELIVER][FLIT_PROTOCOL] == delivered,
+              "B delivered a flit after A went fatal");
 endtask
 
 // Single-bit upsets corrected during a replay
@@ -864,34 +885,91 @@ task automatic test_ecc_single();
   expect_healthy("single-bit upsets");
 endtask
 
-// Every copy of E corrupted: retrain after four tries, fatal after two retrains
-task automatic test_retrain_fatal();
+// Wait for B's retrain request to change to a level, counting the time
+task automatic wait_retrain_req(input bit level, input int timeout, input string what);
+  int waited = 0;
+  while (u_b.phy_retrain_req != level && waited < timeout) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_that(u_b.phy_retrain_req == level, $sformatf("timeout after %0d cycles waiting for %s",
+                                                       timeout, what));
+endtask
+
+// Corrupt every copy of one flit from A and follow B's retry through two retrains to fatal.
+// The replay at each activation counts as the first try after a retrain, so three request
+// flits follow each retrain.
+task automatic expect_retry_escalation(input string phase);
   int seq;
   int requests;
+  int counted;
   logic [31:0] log;
-  error_bring_up();
-  set_retry_timeout(300);
-  send_and_settle(70, 0);
   u_agent_a.start_random(20, 1'b1);
   wait_cycles(30);
   seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 3) & 255;
-  requests = watch_count[1][SIDE_TX][FLIT_RETRY_REQ];
+  $display("[%0t] %s: corrupt every copy of flit %0d", $time, phase, seq);
   fork
     corrupt_copies(1'b1, seq, 100);
   join_none
-  while (!u_b.phy_retrain_req) @(posedge clk);
-  $display("[%0t] first retrain after %0d requests", $time,
-           watch_count[1][SIDE_TX][FLIT_RETRY_REQ] - requests);
-  expect_that(watch_count[1][SIDE_TX][FLIT_RETRY_REQ] - requests == 4,
-              "the first retrain did not follow exactly four requests");
-  wait_state(1, STATE_FATAL, 20000, "two failed retrains");
+
+  // Count the requests ahead of each retrain
+  requests = watch_count[1][SIDE_TX][FLIT_RETRY_REQ];
+  for (int retrain = 0; retrain < 2; retrain++) begin
+    wait_retrain_req(1'b1, 20000, $sformatf("%s: retrain %0d", phase, retrain + 1));
+    counted = watch_count[1][SIDE_TX][FLIT_RETRY_REQ] - requests;
+    $display("[%0t] %s: retrain %0d after %0d request flits", $time, phase, retrain + 1, counted);
+    expect_that(counted == (retrain == 0 ? 4 : 3), $sformatf(
+                "%s: retrain %0d followed %0d request flits, expected %0d", phase, retrain + 1,
+                counted, retrain == 0 ? 4 : 3));
+    wait_retrain_req(1'b0, 20000, $sformatf("%s: end of retrain %0d", phase, retrain + 1));
+    requests = watch_count[1][SIDE_TX][FLIT_RETRY_REQ];
+  end
+
+  // Count the requests after the second retrain
+  wait_state(1, STATE_FATAL, 20000, {phase, ": two failed retrains"});
   disable fork;
+  counted = watch_count[1][SIDE_TX][FLIT_RETRY_REQ] - requests;
+  $display("[%0t] %s: fatal after %0d request flits", $time, phase, counted);
+  expect_that(counted == 3, $sformatf(
+              "%s: fatal followed %0d request flits after the second retrain, expected 3", phase,
+              counted));
+  expect_that(!u_b.phy_retrain_req, {phase, ": a third retrain was requested"});
+
+  // Check the fatal log and counters of B
   reg_read(1, ADDR_FATAL_LOG, log);
-  expect_that(log[0] && log[7:4] == 1, $sformatf("fatal log %08h, expected cause 1", log));
+  expect_that(log[0] && log[7:4] == 1, $sformatf("%s: fatal log %08h, expected cause 1", phase,
+                                                 log));
   expect_fatal_log(1, log);
-  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 2, "two retrains");
-  reg_expect(1, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 1, "one fatal error");
-  reg_expect(1, ADDR_INT_STATUS, 32'h6, 32'h6, "medium and high severity status");
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 2, {phase, ": two retrains"});
+  reg_expect(1, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 1, {phase, ": one fatal error"});
+  reg_expect(1, ADDR_INT_STATUS, 32'h6, 32'h6, {phase, ": medium and high severity status"});
+endtask
+
+// Every copy of E corrupted: retrain after four tries, fatal after two retrains, both from
+// reset and after a retry that succeeded
+task automatic test_retrain_fatal();
+  int seq;
+  error_bring_up();
+  set_retry_timeout(300);
+  send_and_settle(70, 0);
+  expect_retry_escalation("from reset");
+
+  // Let the old exchange leave the channels before the new bring-up
+  wait_cycles(u_chan_ab.delay + 100);
+  error_bring_up();
+  set_retry_timeout(300);
+  send_and_settle(70, 0);
+
+  // Recover one flit with a single retry
+  u_agent_a.start_random(20, 1'b1);
+  wait_cycles(30);
+  seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 3) & 255;
+  $display("[%0t] after a retry: corrupt one copy of flit %0d", $time, seq);
+  corrupt_copies(1'b1, seq, 1);
+  wait_quiet_delivery(20000);
+  reg_expect(1, ADDR_CNT_CRC, 32'hFFFF_FFFF, 1, "one corrected CRC error");
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain");
+  expect_retry_escalation("after a retry");
 endtask
 
 // Link drop during a replay
