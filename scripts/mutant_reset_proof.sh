@@ -1,0 +1,120 @@
+#!/usr/bin/env bash
+# Prove a mutant equivalent to the original unit from reset
+#
+# Usage: mutant_reset_proof.sh ID
+# eqy cuts both designs at matching registers, so it cannot show that a changed
+# reset value is overwritten before use. This script instead builds a miter of
+# the original unit and the mutated copy, resets both in the first cycle, starts
+# every register that reset leaves alone at zero in both copies, and asks ABC
+# for an unbounded proof (scorr, then pdr) that no output ever differs. The SRAM
+# macros are cut out: their inputs are compared like outputs and their read
+# data is one free input shared by both copies.
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+id=${1:?mutant id}
+build=${BUILD_DIR:-$root/build/reset_proof}/$id
+flow_home=${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}
+libs="$flow_home/platforms/asap7/lib/NLDM"
+export TMPDIR=/tmp
+row=$(grep -P "^$id\t" "$root/dv/mutants/mutants.tsv") || { echo "proof: FAIL, no row $id"; exit 1; }
+IFS=$'\t' read -r _ file line _ old new _ <<< "$row"
+unit=$(basename "$file" .v)
+
+# Apply the fault to a copy of the RTL
+rm -rf "$build"
+mkdir -p "$build/gate"
+cp -r "$root/rtl" "$build/gate/rtl"
+target=$build/gate/$file
+found=$(awk -v old="$old" -v want="$line" '
+  { text = $0; sub(/^[[:space:]]+/, "", text) }
+  text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = NR } }
+  END { if (at) print at }' "$target")
+[ -n "$found" ] || { echo "proof: FAIL, line of $id is gone"; exit 1; }
+OLD="$old" NEW="$new" LINE="$found" perl -i -pe \
+  'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' "$target"
+if cmp -s "$root/$file" "$target"; then
+  echo "proof: FAIL, row $id did not change $file"
+  exit 1
+fi
+
+# Read one side, flatten it and turn the macros into ports
+rtl_list=$(sed -n 's/^\(rtl\/[^ ]*\.v\)$/\1/p' "$root/rtl/tlr.f" | grep -v tlr_top.v | tr '\n' ' ')
+read_side() {
+  echo "read_liberty -lib $libs/fakeram7_256x256.lib"
+  echo "read_liberty -lib $libs/fakeram7_256x32.lib"
+  echo "read_slang -I $1/rtl --top $unit $(for f in $rtl_list; do printf '%s/%s ' "$1" "$f"; done)"
+  echo "hierarchy -top $unit"
+  echo "proc; flatten; memory -nomap; memory_map; opt_clean"
+  echo "expose -evert $unit/t:fakeram7_*"
+  echo "rename $unit $2"
+  echo "design -stash $2"
+}
+
+# Build the miter
+echo "proof: building the miter of $unit and $id ($file:$found)"
+{
+  read_side "$root" gold
+  read_side "$build/gate" gate
+  echo "design -copy-from gold -as gold gold"
+  echo "design -copy-from gate -as gate gate"
+  echo "miter -equiv -flatten -make_assert gold gate miter"
+  echo "hierarchy -top miter"
+  echo "write_rtlil miter.il"
+  echo "write_json ports.json"
+} > "$build/miter.ys"
+(cd "$build" && yosys -q -l miter.log miter.ys > /dev/null) ||
+  { echo "proof: FAIL, yosys could not build the miter, see $build/miter.log"; exit 1; }
+
+# Wrap the miter so that reset is asserted in the first cycle
+python3 - "$build/ports.json" "$build/reset_first.v" <<'PY'
+import json
+import sys
+
+ports = json.load(open(sys.argv[1]))["modules"]["miter"]["ports"]
+inputs = [(name, len(port["bits"])) for name, port in ports.items() if port["direction"] == "input"]
+if "in_rst_n" not in dict(inputs) or "in_clk" not in dict(inputs):
+    sys.exit("proof: the miter has no in_clk or in_rst_n input")
+lines = ["module reset_first ("] + [f"    {name}," for name, _ in inputs[:-1]]
+lines += [f"    {inputs[-1][0]}", ");"]
+for name, width in inputs:
+    lines.append(f"  input {f'[{width - 1}:0] ' if width > 1 else ''}{name};")
+lines += ["  reg first = 1'b1;", "  always @(posedge in_clk) first <= 1'b0;", "  miter u_miter ("]
+connections = [f"      .{name}({'in_rst_n && !first' if name == 'in_rst_n' else name})" for name, _ in inputs]
+lines += [",\n".join(connections), "  );", "endmodule"]
+open(sys.argv[2], "w").write("\n".join(lines) + "\n")
+PY
+
+# Map the wrapped miter to an AIG
+cat > "$build/aig.ys" <<'YS'
+read_rtlil miter.il
+read_verilog reset_first.v
+hierarchy -top reset_first
+proc
+flatten
+setundef -init -zero
+opt -full
+async2sync
+techmap
+opt -fast
+dffunmap
+setundef -undriven -anyseq
+aigmap
+opt_clean
+write_aiger -zinit miter.aig
+YS
+(cd "$build" && yosys -q -l aig.log aig.ys > /dev/null 2>&1) ||
+  { echo "proof: FAIL, yosys could not map the miter, see $build/aig.log"; exit 1; }
+
+# Prove that the miter output never rises
+echo "proof: running scorr and pdr"
+(cd "$build" && timeout "${PROOF_TIME_LIMIT:-1800}" yosys-abc \
+  -c "read_aiger miter.aig; print_stats; strash; scorr; print_stats; pdr" > abc.log 2>&1) || true
+grep "i/o =" "$build/abc.log" | sed 's/\x1b\[[0-9;]*m//g; s/^/proof: /'
+if grep -q "Property proved" "$build/abc.log"; then
+  echo "proof: $id PASS, equivalent from reset"
+else
+  echo "proof: $id FAIL or undecided, see $build/abc.log"
+  grep -E "asserted|Property|TIMEOUT|UNDECIDED" "$build/abc.log" | tail -3
+  exit 1
+fi
