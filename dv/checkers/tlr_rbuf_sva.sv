@@ -152,6 +152,17 @@ module tlr_rbuf_sva #(
       link_reset |=> wr_ptr == 0 && ack_ptr == 0 && !replay_valid && !replay_active)
   else $error("link reset left state behind");
 
+  // Replay place
+  // A flit written while the link is down can meet a pending replay, which must
+  // still resume from its own place rather than from the new write pointer.
+  a_replay_keeps_place :
+  assert property (disable iff (!rst_n)
+      read_distance != 0 && !rewind && !link_reset && !(rd_issue && rd_beat_reg == 2'd3) |=>
+      $stable(
+      rd_seq_reg
+  ))
+  else $error("replay pointer left flit %0d before reading it", $past(rd_seq_reg));
+
 endmodule
 
 bind tlr_rbuf tlr_rbuf_sva #(
