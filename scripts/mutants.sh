@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Apply each drawn mutant to a copy of the RTL and run the test that should catch it
+# Mutant runs
 #
 # A mutant is killed when its test reports a failure from a check, an assertion
 # or the cycle watchdog. A build error is reported as not built, and a wall-clock
@@ -14,24 +14,50 @@ waivers=$root/dv/mutants/waivers.tsv
 proofs=$root/dv/mutants/equivalent.tsv
 units=${MUTANT_UNITS:-all}
 ids=${MUTANT_IDS:-all}
-jobs=${MUTANT_JOBS:-4}
-time_limit=${MUTANT_TIME_LIMIT:-900}
+jobs=${MUTANT_JOBS:-$(nproc)}
+time_limit=${MUTANT_TIME_LIMIT:-1200}
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
 
-# Share compiled objects between mutants, which differ in a few generated files
+[ -f "$table" ] || { echo "mutants: FAIL, no table at $table"; exit 1; }
+command -v verilator > /dev/null || { echo "mutants: FAIL, verilator is not on PATH"; exit 1; }
+
+# Build without C++ optimisation, one compile job per mutant
+# Leave out the precompiled header. GCC writes it differently in every build,
+# and every file compiled against it would then miss the cache.
+export TB_MAKEFLAGS=${TB_MAKEFLAGS:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VK_PCH_I_FAST= VK_PCH_I_SLOW=}
+export BUILD_JOBS=${MUTANT_BUILD_JOBS:-1}
+
+# Compile every generated file on its own. Verilator otherwise groups them by
+# the job count, and a group misses the cache when any file in it changed.
+export TB_VERILATOR_FLAGS=${MUTANT_VERILATOR_FLAGS:---output-groups 0}
+
+# Share compiled objects between mutants, which differ in a few generated files.
+# Every copy sits at the same depth under the build folder, so paths taken
+# relative to it hash alike.
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+  export CCACHE_BASEDIR=$build
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  ccache --zero-stats > /dev/null
+else
+  echo "mutants: ccache not found, every mutant compiles from scratch"
 fi
 
-[ -f "$table" ] || { echo "mutants: FAIL, no table at $table"; exit 1; }
+# Copy the sources into a work folder
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1/src"
+  (cd "$root" && tar cf - rtl dv scripts Makefile) | tar xf - -C "$1/src"
+}
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local work=$build/$id
-  rm -rf "$work"
-  mkdir -p "$work/src"
-  (cd "$root" && tar cf - rtl dv scripts Makefile) | tar xf - -C "$work/src"
+  local start=$SECONDS
+  copy_tree "$work"
 
   # Apply the fault to the copy only
   local target=$work/src/$file
@@ -54,20 +80,36 @@ run_one() {
   (cd "$work/src" && BUILD_DIR="$work/tb" timeout "$time_limit" \
     bash scripts/run_tests.sh $test > "$log" 2>&1)
   local status=$?
+  local took="$((SECONDS - start)) s"
   if grep -q "^Build failed" "$log"; then
-    echo "$id NOT_BUILT $file:$line"
+    echo "$id NOT_BUILT $file:$line ($took)"
+  elif grep -q "^0 passed, 0 failed" "$log" || grep -q "^TEST FAILED [^:]*: unknown test" "$work"/tb/logs/*_*.log; then
+    echo "$id NO_TEST $file:$line ($test is not in a test list or not dispatched)"
   elif [ "$status" -eq 124 ]; then
-    echo "$id SURVIVED_TIMEOUT $file:$line ($test)"
+    echo "$id SURVIVED_TIMEOUT $file:$line ($test, $took)"
   elif grep -qE "TEST FAILED|WATCHDOG|Assertion failed" "$log" "$work"/tb/logs/*_*.log; then
-    echo "$id KILLED $file:$line ($test)"
+    echo "$id KILLED $file:$line ($test, $took)"
   else
-    echo "$id SURVIVED $file:$line ($test)"
+    echo "$id SURVIVED $file:$line ($test, $took)"
   fi
 }
-export -f run_one
+export -f run_one copy_tree
 export build root time_limit
 
-echo "mutants: running $(grep -vc '^#' "$table") rows with $jobs jobs (units: $units)"
+# Build the unmutated copy first so that the mutants start from a warm cache
+echo "mutants: building the unmutated testbench"
+start_all=$SECONDS
+copy_tree "$build/original"
+(cd "$build/original/src" && BUILD_DIR="$build/original/tb" BUILD_JOBS=$jobs \
+  bash scripts/run_tests.sh none > "$build/original/build.log" 2>&1)
+if [ ! -x "$build/original/tb/obj/tlr_tb" ]; then
+  tail -n 20 "$build/original/build.log"
+  echo "mutants: FAIL, the unmutated testbench does not build"
+  exit 1
+fi
+echo "mutants: unmutated build took $((SECONDS - start_all)) s"
+
+# Select the rows
 grep -v '^#' "$table" | while IFS=$'\t' read -r id file line class old new test; do
   unit=$(basename "$file" .v | sed 's/^tlr_//; s/_.*//')
   if [ "$units" != all ] && ! grep -qw "$unit" <<< "$units"; then
@@ -76,18 +118,37 @@ grep -v '^#' "$table" | while IFS=$'\t' read -r id file line class old new test;
   if [ "$ids" != all ] && ! grep -qw "$id" <<< "$ids"; then
     continue
   fi
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$build/results.txt"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+done > "$build/rows.tsv"
 
-killed=$(grep -c " KILLED " "$build/results.txt" || true)
+echo "mutants: running $(wc -l < "$build/rows.tsv") of $(grep -vc '^#' "$table") rows with $jobs jobs (units: $units)"
+tr '\t\n' '\0\0' < "$build/rows.tsv" | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ |
+  tee "$build/results.txt"
+
+# Count the verdicts
+killed=0
 survived=0
+proved=0
+waived=0
+contradicted=0
 while read -r id verdict rest; do
+  listed_proof=$([ -f "$proofs" ] && grep -P "^$id\t" "$proofs" | cut -f2)
+  listed_waiver=$([ -f "$waivers" ] && grep -P "^$id\t" "$waivers" | cut -f2)
   case "$verdict" in
+    KILLED)
+      killed=$((killed + 1))
+      if [ -n "$listed_proof" ]; then
+        echo "mutants: $id is listed as equivalent but its test failed"
+        contradicted=$((contradicted + 1))
+      fi
+      ;;
     SURVIVED*)
-      if [ -f "$proofs" ] && grep -q "^$id[[:space:]]" "$proofs"; then
-        echo "mutants: $id survived and is proved equivalent: $(grep "^$id[[:space:]]" "$proofs" | cut -f2)"
-      elif [ -f "$waivers" ] && grep -q "^$id[[:space:]]" "$waivers"; then
-        echo "mutants: $id survived and is waived: $(grep "^$id[[:space:]]" "$waivers" | cut -f2)"
+      if [ -n "$listed_proof" ]; then
+        echo "mutants: $id survived and is proved equivalent: $listed_proof"
+        proved=$((proved + 1))
+      elif [ -n "$listed_waiver" ]; then
+        echo "mutants: $id survived and is waived: $listed_waiver"
+        waived=$((waived + 1))
       else
         survived=$((survived + 1))
       fi
@@ -96,5 +157,15 @@ while read -r id verdict rest; do
 done < "$build/results.txt"
 not_built=$(grep -c " NOT_BUILT " "$build/results.txt" || true)
 gone=$(grep -c " LINE_GONE " "$build/results.txt" || true)
-echo "mutants: $killed killed, $survived survived (unwaived), $not_built not built, $gone line gone"
-[ "$survived" -eq 0 ] && [ "$not_built" -eq 0 ] && [ "$gone" -eq 0 ]
+no_test=$(grep -c " NO_TEST " "$build/results.txt" || true)
+
+if command -v ccache > /dev/null; then
+  echo "mutants: ccache $(ccache --print-stats | awk -F'\t' '
+    $1 == "direct_cache_hit" || $1 == "preprocessed_cache_hit" { hit += $2 }
+    $1 == "cache_miss" { miss += $2 }
+    END { total = hit + miss; printf "%d hits, %d misses, %.1f%% hit rate", hit, miss, total ? 100 * hit / total : 0 }')"
+fi
+echo "mutants: wall time $((SECONDS - start_all)) s"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $survived survived, $not_built not built, $gone line gone, $no_test without a test"
+[ "$survived" -eq 0 ] && [ "$not_built" -eq 0 ] && [ "$gone" -eq 0 ] && [ "$no_test" -eq 0 ] &&
+  [ "$contradicted" -eq 0 ]
