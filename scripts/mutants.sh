@@ -15,7 +15,7 @@ proofs=$root/dv/mutants/equivalent.tsv
 units=${MUTANT_UNITS:-all}
 ids=${MUTANT_IDS:-all}
 jobs=${MUTANT_JOBS:-$(nproc)}
-time_limit=${MUTANT_TIME_LIMIT:-1200}
+time_limit=${MUTANT_TIME_LIMIT:-3600}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
@@ -27,6 +27,11 @@ command -v verilator > /dev/null || { echo "mutants: FAIL, verilator is not on P
 # and every file compiled against it would then miss the cache.
 export TB_MAKEFLAGS=${TB_MAKEFLAGS:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VK_PCH_I_FAST= VK_PCH_I_SLOW=}
 export BUILD_JOBS=${MUTANT_BUILD_JOBS:-1}
+
+# Stop a hung mutant by the cycle watchdog long before the wall-clock limits.
+# The limit is about twice the longest test in the lists (63,000 cycles).
+export TB_PLUSARGS=${TB_PLUSARGS:-+WATCHDOG=${MUTANT_WATCHDOG:-120000}}
+export TEST_TIMEOUT=${TEST_TIMEOUT:-1800}
 
 # Compile every generated file on its own. Verilator otherwise groups them by
 # the job count, and a group misses the cache when any file in it changed.

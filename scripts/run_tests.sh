@@ -20,7 +20,8 @@ mkdir -p "$log_dir"
 # functions to keep the C++ compile to minutes.
 echo "Building testbench in $build_dir"
 # TB_VERILATOR_FLAGS adds options (coverage), TB_MAKEFLAGS sets the C++
-# optimisation (OPT_FAST=-O0 for mutant builds)
+# optimisation (OPT_FAST=-O0 for mutant builds), TB_PLUSARGS adds plusargs to
+# every test (a shorter watchdog for mutant runs)
 # shellcheck disable=SC2086
 if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -O2 \
     --output-split-cfuncs 2000 --top-module tlr_tb -f "$file_list" -LDFLAGS -lz \
@@ -67,7 +68,7 @@ while read -r name seed args; do
   coverage_file=()
   [ -n "${COVERAGE_DIR:-}" ] && coverage_file=(+verilator+coverage+file+"$COVERAGE_DIR/${name}_${seed}.dat")
   timeout "$test_timeout" "$binary" +TEST="$name" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" "${coverage_file[@]}" $args >"$log" 2>&1 </dev/null
+    +verilator+seed+"$seed" "${coverage_file[@]}" $args ${TB_PLUSARGS:-} >"$log" 2>&1 </dev/null
   status=$?
   seconds=$(($(date +%s) - start))
 
