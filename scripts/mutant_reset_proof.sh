@@ -1,14 +1,5 @@
 #!/usr/bin/env bash
-# Prove a mutant equivalent to the original unit from reset
-#
-# Usage: mutant_reset_proof.sh ID
-# eqy cuts both designs at matching registers, so it cannot show that a changed
-# reset value is overwritten before use. This script instead builds a miter of
-# the original unit and the mutated copy, resets both in the first cycle, starts
-# every register that reset leaves alone at zero in both copies, and asks ABC
-# for an unbounded proof (scorr, then pdr) that no output ever differs. The SRAM
-# macros are cut out: their inputs are compared like outputs and their read
-# data is one free input shared by both copies.
+# Prove a mutant equivalent to its unit from reset
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -52,6 +43,10 @@ read_side() {
 }
 
 # Build the miter
+# eqy cuts both designs at matching registers, so it cannot see that a changed
+# reset value is overwritten before use. Compare the whole units instead, with
+# the SRAM macros cut out: their inputs are compared like outputs and their
+# read data is one free input shared by both copies.
 echo "proof: building the miter of $unit and $id ($file:$found)"
 {
   read_side "$root" gold
@@ -86,6 +81,7 @@ open(sys.argv[2], "w").write("\n".join(lines) + "\n")
 PY
 
 # Map the wrapped miter to an AIG
+# Registers without a reset start at zero in both copies.
 cat > "$build/aig.ys" <<'YS'
 read_rtlil miter.il
 read_verilog reset_first.v
