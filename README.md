@@ -54,7 +54,7 @@ software the counters, logs, interrupt and error injection.
 | `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis by the stock flow and slow-corner timing before placement (outside CI; needs `FLOW_HOME`) |
-| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test (outside CI) |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each row applied to a copy and run against its test, `MUTANT_JOBS` rows at a time (default one per core) |
 
 `make elab` and `make synth` read the macro Liberty files from the
 OpenROAD-flow-scripts installation named by `FLOW_HOME`. The tests need
@@ -82,6 +82,47 @@ The synthesis figures are for the netlist before placement, with ideal clocks
 and no wire load, timed on data pins with the reset input excluded (its net has
 no buffer tree before placement). `make pnr` is not built yet.
 
+## Mutants
+
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to its own copy of
+the RTL, builds the testbench without C++ optimisation and runs the test named
+in the row with a 120,000-cycle watchdog. A mutant is killed only by a failed
+check, an assertion or the watchdog. A build error, a test name that runs
+nothing, a wall-clock time-out or an unwaived survivor fails the run. The
+builds share a ccache when `ccache` is installed, which leaves each mutant
+build to compile only the files its change touches.
+
+| Result | Mutants | How |
+| --- | --- | --- |
+| Killed | the other 26 | the row's test, by a check, an assertion or the watchdog |
+| Proved equivalent | M11 | `scripts/mutant_eqy.sh M11` (eqy) |
+| Proved equivalent | M26, M30 | `scripts/mutant_reset_proof.sh ID`, a miter of the unit and the mutant, reset together and proved by ABC (scorr, pdr) |
+| Waived | M31 | `m_phy_tx_sof` differs only while `m_phy_tx_valid` is low, where the specification defines no value (`dv/mutants/waivers.tsv`) |
+
+These mutants survived their first tests and are killed by tests written for
+them.
+
+| Mutant | Test | What fails |
+| --- | --- | --- |
+| M02 | `case_init_timeout` | the test's checks |
+| M03 | `case_link_drop_bringup_after_link_reset` | the test's checks |
+| M07 | `err_ecc_double` | assertion `a_poison_sent` of the transmit checker, on the first good replayed flit |
+| M10 | `err_drop_in_replay_waiting` | assertion `a_replay_keeps_place` of the replay buffer checker |
+| M16 | `rst_one_end_a` | the test's checks |
+| M18 | `err_retrain_fatal` | four request flits after a retrain instead of three |
+| M29 | `err_retrain_fatal` | five request flits before the first retrain after a successful retry |
+
+You can run part of the table with `MUTANT_IDS` (for example
+`MUTANT_IDS="M20 M27"`) or `MUTANT_UNITS`. On an 8-core machine shared with
+other builds at a load average of 24 to 32, `make mutants` with
+`MUTANT_JOBS=8` took 54 minutes over the whole table (43 CPU minutes, with
+95.3% of the 2,728 compiles taken from the ccache). In that run M20 and M27
+hung their tests until the wall-clock limit, because an unoptimised build does
+not reach the default watchdog of 2,000,000 cycles in time. With the
+120,000-cycle watchdog they were run again alone (`MUTANT_JOBS=2`, 16 minutes,
+most of it the first build) and are killed by the check that the link comes
+up.
+
 ## Known issues
 
 Each line is a missed target, a test that fails, a weakness found or a
@@ -90,15 +131,10 @@ feature not built yet.
 - Line and branch coverage, the test plan's cover points and the SymbiYosys
   proofs at `SEQ_W=4`, `WINDOW=4` are not built yet, and `make pnr` does not
   exist yet.
-- `make mutants` is not part of CI yet, and it does not pass. Its table
-  (`dv/mutants/mutants.tsv`, 30 rows) was run against this RTL: 22 mutants are
-  killed and 8 survive. M02, M03 and M16 survived their first tests and are
-  killed by tests written for them (`case_init_timeout`,
-  `case_link_drop_bringup_after_link_reset`, `rst_one_end_a`). M11 is proved
-  equivalent by eqy (`scripts/mutant_eqy.sh M11`, 21 minutes). The survivors
-  M07, M10, M18, M26, M29, M30 and M31 change logic that appears unreachable or
-  overwritten before use, but they have neither a test that kills them nor a
-  proof, and none is waived. A full run took about 40 minutes on 8 cores.
+- `make mutants` has not been run over the whole table since its watchdog was
+  shortened. Its time on two cores has not been measured, because a run with
+  `MUTANT_JOBS=2` under `taskset -c 0,1` was stopped after 50 minutes in its
+  first build, on a machine at a load average near 30.
 - After a fatal error, software must wait one channel delay plus 20 cycles
   before the link reset, or a stale init flit of the old exchange can complete
   the new one (found by the message model, stated in the specification).
