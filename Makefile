@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 RTL_FILES := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/tlr.f)
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v
 
-.PHONY: all lint lint-verilator lint-slang elab test model synth mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage model synth mutants clean
 
 all: lint elab test
 
@@ -31,6 +31,10 @@ test:
 	python3 dv/tests/check_regs_header.py
 	BUILD_DIR=$(abspath $(BUILD_DIR))/unit_rbuf bash dv/unit/rbuf/run.sh
 	BUILD_DIR=$(abspath $(BUILD_DIR))/tb bash scripts/run_tests.sh
+
+# Run every test of make test once, on a coverage build
+coverage:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/coverage bash scripts/coverage.sh
 
 model:
 	MODEL_BUILD_DIR=$(abspath $(BUILD_DIR))/model bash model/run.sh

@@ -18,18 +18,29 @@ mkdir -p "$log_dir"
 # Build once
 # Every test task is inlined into one initial process, so split the generated
 # functions to keep the C++ compile to minutes.
-echo "Building testbench in $build_dir"
-# TB_VERILATOR_FLAGS adds options (coverage), TB_MAKEFLAGS sets the C++
-# optimisation (OPT_FAST=-O0 for mutant builds)
-# shellcheck disable=SC2086
-if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -O2 \
-    --output-split-cfuncs 2000 --top-module tlr_tb -f "$file_list" -LDFLAGS -lz \
-    ${TB_VERILATOR_FLAGS:-} ${TB_MAKEFLAGS:+-MAKEFLAGS "$TB_MAKEFLAGS"} \
-    --Mdir "$build_dir/obj" -o tlr_tb -j "${BUILD_JOBS:-2}" >"$log_dir/build.log" 2>&1; then
-  tail -n 30 "$log_dir/build.log"
-  echo "Build failed, see $log_dir/build.log"
-  echo "0 passed, 1 failed"
-  exit 1
+# TB_PREBUILT=1 reuses the binary already in the build folder, so that
+# several runners can share one build
+if [ "${TB_PREBUILT:-0}" = 1 ]; then
+  if [ ! -x "$build_dir/obj/tlr_tb" ]; then
+    echo "No testbench built in $build_dir"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  echo "Using the testbench built in $build_dir"
+else
+  echo "Building testbench in $build_dir"
+  # TB_VERILATOR_FLAGS adds options (coverage), TB_MAKEFLAGS sets the C++
+  # optimisation (OPT_FAST=-O0 for mutant builds)
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -O2 \
+      --output-split-cfuncs 2000 --top-module tlr_tb -f "$file_list" -LDFLAGS -lz \
+      ${TB_VERILATOR_FLAGS:-} ${TB_MAKEFLAGS:+-MAKEFLAGS "$TB_MAKEFLAGS"} \
+      --Mdir "$build_dir/obj" -o tlr_tb -j "${BUILD_JOBS:-2}" >"$log_dir/build.log" 2>&1; then
+    tail -n 30 "$log_dir/build.log"
+    echo "Build failed, see $log_dir/build.log"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
 fi
 binary=$build_dir/obj/tlr_tb
 

@@ -30,8 +30,10 @@ for config in "8 64" "4 4"; do
   name="seq${seq_w}_win${window}"
   mdir="$build/$name"
   echo "building $name in $mdir"
+  # UNIT_VERILATOR_FLAGS adds options (coverage)
+  # shellcheck disable=SC2086
   verilator --binary --timing --assert -j 2 \
-    -Wall \
+    -Wall ${UNIT_VERILATOR_FLAGS:-} \
     -I"$root/rtl" --top-module tb_rbuf \
     -GSEQ_W="$seq_w" -GWINDOW="$window" \
     --Mdir "$mdir" -o Vtb_rbuf "${sources[@]}" >"$build/$name.build.log" 2>&1 || {
@@ -43,7 +45,9 @@ for config in "8 64" "4 4"; do
   for seed in $seeds; do
     log="$build/$name.seed$seed.log"
     echo "running $name seed $seed"
-    if ! "$mdir/Vtb_rbuf" +seed="$seed" +cycles="$cycles" >"$log" 2>&1; then
+    coverage_file=()
+    [[ -n "${COVERAGE_DIR:-}" ]] && coverage_file=(+verilator+coverage+file+"$COVERAGE_DIR/rbuf_${name}_${seed}.dat")
+    if ! "$mdir/Vtb_rbuf" +seed="$seed" +cycles="$cycles" "${coverage_file[@]}" >"$log" 2>&1; then
       echo "FAIL $name seed $seed (simulator exited with an error, see $log)"
       status=1
     fi
