@@ -154,6 +154,49 @@ module tlr_csr_sva #(
   fatal_capture :
   assert property (fatal_capture_due |=> fatal_valid_reg && (fatal_log == $past(fatal_source)));
 
+  // Flag the first cycle after each reset
+  reg after_rst_n;
+  reg after_link_reset;
+
+  always @(posedge clk) begin
+    after_rst_n <= !rst_n;
+    after_link_reset <= rst_n && link_reset;
+  end
+
+  // Cover counter saturation, one counter at a time
+  c_crc_count_saturated :
+  cover property (count_event[CLASS_CRC] && count_reg[32*CLASS_CRC+:32] == 32'hFFFF_FFFF);
+
+  c_replay_count_saturated :
+  cover property (count_event[CLASS_REPLAY] && count_reg[32*CLASS_REPLAY+:32] == 32'hFFFF_FFFF);
+
+  c_ecc_corr_count_saturated :
+  cover property (count_event[CLASS_ECC_CORR] && count_reg[32*CLASS_ECC_CORR+:32] == 32'hFFFF_FFFF);
+
+  c_ecc_uncorr_count_saturated :
+  cover property (count_event[CLASS_ECC_UNCORR] &&
+      count_reg[32*CLASS_ECC_UNCORR+:32] == 32'hFFFF_FFFF);
+
+  c_retrain_count_saturated :
+  cover property (count_event[CLASS_RETRAIN] && count_reg[32*CLASS_RETRAIN+:32] == 32'hFFFF_FFFF);
+
+  c_fatal_count_saturated :
+  cover property (count_event[CLASS_FATAL] && count_reg[32*CLASS_FATAL+:32] == 32'hFFFF_FFFF);
+
+  // Cover APB transfers right after each reset
+  c_apb_after_rst_n :
+  cover property (disable iff (1'b0) rst_n && after_rst_n && s_apb_psel);
+
+  c_apb_after_link_reset :
+  cover property (after_link_reset && s_apb_psel);
+
+  // Cover a log clear that meets a new event
+  c_first_clear_meets_event :
+  cover property (first_clear && (|count_event));
+
+  c_irq :
+  cover property (irq);
+
 endmodule
 
 bind tlr_csr tlr_csr_sva #(.SEQ_W(SEQ_W)) u_csr_sva (.*);

@@ -53,6 +53,10 @@ module tlr_fifo_sva #(
   )))
   else $error("FIFO count stepped wrongly");
 
+  // Cover a full FIFO
+  c_fifo_full :
+  cover property (full);
+
 endmodule
 
 bind tlr_fifo tlr_fifo_sva #(.DEPTH(DEPTH)) u_sva (.*);

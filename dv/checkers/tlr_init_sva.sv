@@ -265,6 +265,85 @@ module tlr_init_sva (
       in_init && !init_fresh
   ));
 
+  // Keep the state of the last cycle
+  reg [2:0] state_last;
+
+  always @(posedge clk) begin
+    state_last <= link_state;
+  end
+
+  wire moved = rst_n && !after_reset;
+  wire from_down = moved && state_last == LINK_DOWN;
+  wire from_init = moved && state_last == LINK_INIT;
+  wire from_active = moved && state_last == LINK_ACTIVE;
+  wire from_retrain = moved && state_last == LINK_RETRAIN;
+
+  // Cover every link state transition
+  c_down_to_init :
+  cover property (@(posedge clk) from_down && in_init);
+
+  c_init_to_active :
+  cover property (@(posedge clk) from_init && in_active);
+
+  c_init_to_down :
+  cover property (@(posedge clk) from_init && in_down);
+
+  c_init_to_retrain :
+  cover property (@(posedge clk) from_init && in_retrain);
+
+  c_init_to_fatal :
+  cover property (@(posedge clk) from_init && in_fatal);
+
+  c_active_to_init :
+  cover property (@(posedge clk) from_active && in_init);
+
+  c_active_to_down :
+  cover property (@(posedge clk) from_active && in_down);
+
+  c_active_to_retrain :
+  cover property (@(posedge clk) from_active && in_retrain);
+
+  c_active_to_fatal :
+  cover property (@(posedge clk) from_active && in_fatal);
+
+  c_retrain_to_init :
+  cover property (@(posedge clk) from_retrain && in_init);
+
+  c_retrain_to_down :
+  cover property (@(posedge clk) from_retrain && in_down);
+
+  c_fatal_to_down :
+  cover property (@(posedge clk) rst_n && state_last == LINK_FATAL && in_down);
+
+  // Cover every fatal cause
+  c_fatal_retry_exhausted :
+  cover property (@(posedge clk) rst_n && fatal_event && fatal_cause == CAUSE_RETRY_EXHAUSTED);
+
+  c_fatal_req_window :
+  cover property (@(posedge clk) rst_n && fatal_event && fatal_cause == CAUSE_REQ_WINDOW);
+
+  c_fatal_ack_range :
+  cover property (@(posedge clk) rst_n && fatal_event && fatal_cause == CAUSE_ACK_RANGE);
+
+  c_fatal_init_window :
+  cover property (@(posedge clk) rst_n && fatal_event && fatal_cause == CAUSE_INIT_WINDOW);
+
+  c_fatal_peer_reset :
+  cover property (@(posedge clk) rst_n && fatal_event && fatal_cause == CAUSE_PEER_RESET);
+
+  c_fatal_ecc :
+  cover property (@(posedge clk) rst_n && fatal_event && fatal_cause == CAUSE_ECC);
+
+  // Cover the init exchange cases
+  c_init_timeout :
+  cover property (@(posedge clk) rst_n && init_timeout_event);
+
+  c_active_phase0_restart :
+  cover property (@(posedge clk) in_active && rx_init && !rx_phase && !peer_reset && quiet);
+
+  c_fresh_again :
+  cover property (@(posedge clk) moved && init_fresh && !$past(init_fresh));
+
 endmodule
 
 bind tlr_init tlr_init_sva u_init_sva (

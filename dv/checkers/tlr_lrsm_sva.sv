@@ -227,6 +227,41 @@ module tlr_lrsm_sva #(
   ) && !crc_corrected && !retrain_event && !lrsm_fatal)
   else $error("retry activity outside ACTIVE");
 
+  // Note what led to a retrain
+  reg [2:0] tries_last_reg;
+  reg       init_timeout_last_reg;
+
+  always @(posedge clk) begin
+    tries_last_reg <= tries_count_reg;
+    init_timeout_last_reg <= init_timeout_event;
+  end
+
+  // Cover retry outcomes and escalation
+  c_retry_success :
+  cover property (disable iff (!run) crc_corrected);
+
+  c_bad_before_ack :
+  cover property (disable iff (!run) active && retry_open && !ack_seen_reg && failed);
+
+  c_replay_hit :
+  cover property (disable iff (!run) active && retry_open && ack_seen_reg && failed);
+
+  c_timeout_reissue :
+  cover property (disable iff (!run) active && retry_open && timer_run_reg && timer_reg <= 16'd1 &&
+      tries_count_reg != 3'd4 && !recovered && !link_activate);
+
+  c_retrain_after_four_tries :
+  cover property (disable iff (!run) retrain_event && tries_last_reg == 3'd4);
+
+  c_retrain_init_timeout :
+  cover property (disable iff (!run) retrain_event && init_timeout_last_reg);
+
+  c_activate_tries_max :
+  cover property (disable iff (!run) link_activate && retry_open && tries_count_reg == 3'd4);
+
+  c_lrsm_fatal :
+  cover property (disable iff (!run) lrsm_fatal);
+
 endmodule
 
 bind tlr_lrsm tlr_lrsm_sva #(.SEQ_W(SEQ_W)) u_sva (.*);

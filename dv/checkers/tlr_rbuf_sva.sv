@@ -32,7 +32,9 @@ module tlr_rbuf_sva #(
     input wire [             SEQ_W-1:0] stop_seq_reg,
     input wire                          sram_valid_reg,
     input wire                          corr_valid_reg,
-    input wire [$clog2(REPLAY_DEPTH):0] fifo_count
+    input wire [$clog2(REPLAY_DEPTH):0] fifo_count,
+    input wire                          ecc_corrected,
+    input wire                          ecc_uncorrectable
 );
 
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
@@ -151,6 +153,35 @@ module tlr_rbuf_sva #(
   assert property (disable iff (!rst_n)
       link_reset |=> wr_ptr == 0 && ack_ptr == 0 && !replay_valid && !replay_active)
   else $error("link reset left state behind");
+
+  // Cover the window, the acknowledge wrap and replays
+  wire [SEQ_W-1:0] ack_next = ack_seq + SEQ_ONE;
+  wire ack_moves = ack_valid && !ack_outside && ack_distance != 0;
+
+  c_window_full :
+  cover property (disable iff (!rst_n || link_reset) window_full);
+
+  c_ack_wrap_full :
+  cover property (disable iff (!rst_n || link_reset) ack_moves && window_full && ack_next < ack_ptr);
+
+  c_ack_in_replay :
+  cover property (disable iff (!rst_n || link_reset) ack_moves && replay_active);
+
+  c_rewind_in_replay :
+  cover property (disable iff (!rst_n || link_reset) rewind && replay_active);
+
+  // Cover ECC injection and correction
+  c_ecc_inject_single :
+  cover property (disable iff (!rst_n || link_reset) ecc_injected && !inject_ecc_double);
+
+  c_ecc_inject_double :
+  cover property (disable iff (!rst_n || link_reset) ecc_injected && inject_ecc_double);
+
+  c_ecc_corrected_replay :
+  cover property (disable iff (!rst_n || link_reset) ecc_corrected && replay_active);
+
+  c_ecc_uncorrectable_replay :
+  cover property (disable iff (!rst_n || link_reset) ecc_uncorrectable && replay_active);
 
 endmodule
 

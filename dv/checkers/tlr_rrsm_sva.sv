@@ -184,6 +184,22 @@ module tlr_rrsm_sva #(
   assert property (disable iff (!rst_n) run |-> init_window_error == init_fail_reg)
   else $error("init_window_error %0d, reference %0d", init_window_error, init_fail_reg);
 
+  // Cover requests, rewinds and window checks
+  c_request_served :
+  cover property (disable iff (!run) request);
+
+  c_rewind_at_activate :
+  cover property (disable iff (!run) init_choose && init_inside);
+
+  c_rewind_target_passed :
+  cover property (disable iff (!run) init_choose && !init_inside && init_passed);
+
+  c_req_window_error :
+  cover property (disable iff (!run) req_window_error);
+
+  c_init_window_error :
+  cover property (disable iff (!run) init_window_error);
+
 endmodule
 
 bind tlr_rrsm tlr_rrsm_sva #(

@@ -29,7 +29,20 @@ module tlr_rx_sva #(
     input wire       deliver_next,
     input wire       out_busy,
     input wire       out_slot,
-    input wire [1:0] out_beat
+    input wire [1:0] out_beat,
+
+    // Framing and header internals
+    input wire flit_cut,
+    input wire flit_done,
+    input wire stray_report,
+    input wire crc_good,
+    input wire hdr_known,
+    input wire hdr_protocol,
+    input wire hdr_retry_req,
+    input wire hdr_retry_ack,
+    input wire hdr_in_order,
+    input wire hdr_duplicate,
+    input wire flit_open
 );
 
   `include "tlr_defs.vh"
@@ -139,6 +152,37 @@ module tlr_rx_sva #(
   a_hold_one_delivery :
   assert property (@(posedge clk) disable iff (abort) deliver_next |-> !out_busy || (out_beat == 2'd3));
 
+  // Cover framing errors and bad flits
+  wire flit_bad_crc = flit_done && !crc_good;
+
+  c_rx_cut_flit :
+  cover property (@(posedge clk) flit_cut);
+
+  c_rx_stray_beat :
+  cover property (@(posedge clk) stray_report);
+
+  c_rx_bad_crc :
+  cover property (@(posedge clk) flit_bad_crc);
+
+  c_rx_reserved_type :
+  cover property (@(posedge clk) flit_done && crc_good && !hdr_known);
+
+  c_rx_corrupt_retry_req :
+  cover property (@(posedge clk) flit_bad_crc && hdr_retry_req);
+
+  c_rx_corrupt_retry_ack :
+  cover property (@(posedge clk) flit_bad_crc && hdr_retry_ack);
+
+  // Cover the sequence verdicts
+  c_rx_duplicate :
+  cover property (@(posedge clk) flit_open && hdr_protocol && !hdr_in_order && hdr_duplicate);
+
+  c_rx_lost :
+  cover property (@(posedge clk) rx_lost);
+
+  c_rx_idle_match :
+  cover property (@(posedge clk) rx_idle_match);
+
 endmodule
 
 bind tlr_rx tlr_rx_sva #(
@@ -166,5 +210,16 @@ bind tlr_rx tlr_rx_sva #(
     .deliver_next (deliver_next),
     .out_busy     (out_busy_reg),
     .out_slot     (out_slot_reg),
-    .out_beat     (out_beat_reg)
+    .out_beat     (out_beat_reg),
+    .flit_cut     (flit_cut),
+    .flit_done    (flit_done),
+    .stray_report (stray_report),
+    .crc_good     (crc_good),
+    .hdr_known    (hdr_known_reg),
+    .hdr_protocol (hdr_protocol_reg),
+    .hdr_retry_req(hdr_retry_req_reg),
+    .hdr_retry_ack(hdr_retry_ack_reg),
+    .hdr_in_order (hdr_in_order_reg),
+    .hdr_duplicate(hdr_duplicate_reg),
+    .flit_open    (flit_open)
 );

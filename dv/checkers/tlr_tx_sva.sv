@@ -314,6 +314,50 @@ module tlr_tx_sva #(
   assert property (poison_sent |-> chosen_src == SRC_REPLAY && chosen_poison)
   else $error("poison reported for a clean flit");
 
+  // Cover the transmit choices
+  wire choose = tx_boundary && link_active;
+
+  c_src_init :
+  cover property (tx_boundary && link_init && tx_sel == SRC_INIT);
+
+  c_src_retry_req :
+  cover property (choose && tx_sel == SRC_RETRY_REQ);
+
+  c_src_retry_ack :
+  cover property (choose && tx_sel == SRC_RETRY_ACK);
+
+  c_src_replay :
+  cover property (choose && tx_sel == SRC_REPLAY);
+
+  c_src_new :
+  cover property (choose && tx_sel == SRC_NEW);
+
+  c_src_idle :
+  cover property (choose && tx_sel == SRC_IDLE);
+
+  // Request out past a full window and a stalled packer
+  c_req_window_full_stalled :
+  cover property (choose && tx_sel == SRC_RETRY_REQ && window_full && s_tx_valid && !s_tx_ready);
+
+  // Cover injection, poison and framing on the transmit side
+  c_crc_injected_new :
+  cover property (crc_injected && tx_sel == SRC_NEW);
+
+  c_crc_injected_replay :
+  cover property (crc_injected && tx_sel == SRC_REPLAY);
+
+  c_poison_sent :
+  cover property (poison_sent);
+
+  c_tx_stray_beat :
+  cover property (in_take && pack_first && !s_tx_sof);
+
+  c_tx_cut_flit :
+  cover property ((enter_quiet || leave_active) && sent_count != 2'd0);
+
+  c_tx_drain_new :
+  cover property (!link_active && !link_fatal && buf_wr_en && !buf_wr_first);
+
 endmodule
 
 bind tlr_tx tlr_tx_sva #(.SEQ_W(SEQ_W)) u_sva (.*);

@@ -10,6 +10,7 @@ dv/checkers/tlr_lrsm_sva.sv
 dv/checkers/tlr_rrsm_sva.sv
 dv/checkers/tlr_csr_sva.sv
 dv/checkers/tlr_top_sva.sv
+dv/checkers/tlr_pair_cover.sv
 +incdir+dv/tb
 +incdir+dv/tests
 dv/tb/tlr_tb_apb.sv
