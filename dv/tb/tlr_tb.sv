@@ -647,6 +647,7 @@ module tlr_tb;
   `include "tests_cases.svh"
   `include "tests_soak.svh"
   `include "tests_mutants.svh"
+  `include "tests_coverage.svh"
 
   // Run the test named by +TEST
   initial begin
@@ -663,6 +664,7 @@ module tlr_tb;
     if (!found) run_cases(test_name, found);
     if (!found) run_soak(test_name, found);
     if (!found) run_mutants(test_name, found);
+    if (!found) run_coverage(test_name, found);
     if (!found) tb_fail({"unknown test ", test_name});
     end_test();
   end

@@ -43,6 +43,10 @@ module tlr_tb_channel #(
   int cut_seq_value = -1;
   int cut_beat = 1;
   int cuts = 0;
+  int retype_from = -1;
+  int retype_to = 0;
+  int retype_count = 0;
+  int retyped = 0;
 
   // Delay line
   bit [511:0] line_data[MAX_DELAY];
@@ -58,6 +62,8 @@ module tlr_tb_channel #(
   bit [7:0] flit_seq = '0;
   bit flit_drop = 1'b0;
   bit flit_damaged = 1'b0;
+  bit flit_retype = 1'b0;
+  bit [2047:0] retype_flit;
   int flip_beat = -1;
   int mark_beat = -1;
   int burst_left = 0;
@@ -83,6 +89,11 @@ module tlr_tb_channel #(
     bad_copy_seq = '0;
   end
 
+  import "DPI-C" function int tlr_crc32(
+    input bit [2047:0] flit,
+    input int bytes
+  );
+
   // Directed damage
   task automatic corrupt_next(input int type_code, input int count);
     corrupt_type  = type_code;
@@ -102,6 +113,13 @@ module tlr_tb_channel #(
   task automatic cut_seq(input int seq, input int at_beat);
     cut_seq_value = seq;
     cut_beat = at_beat;
+  endtask
+
+  // Give the next flits of one type another type code under a good CRC
+  task automatic retype_next(input int type_code, input int new_code, input int count);
+    retype_from  = type_code;
+    retype_to    = new_code;
+    retype_count = count;
   endtask
 
   function automatic bit chance(int ppm);
@@ -153,6 +171,14 @@ module tlr_tb_channel #(
       corrupt = 1'b1;
     end
 
+    flit_retype = 1'b0;
+    if (retype_count > 0 && retype_from == type_code && !flit_drop && !corrupt) begin
+      retype_count--;
+      retyped++;
+      flit_retype = 1'b1;
+      corrupt = 1'b1;
+    end
+
     if (burst_left == 0 && chance(burst_ppm)) burst_left = $urandom_range(8, 2);
 
     if (flit_drop) begin
@@ -201,6 +227,13 @@ module tlr_tb_channel #(
       if (flit_drop) keep = 1'b0;
       if (beat == flip_beat) data = flip_one(data);
       if (beat == mark_beat) start = beat != 0;
+
+      // Rewrite the type and then the CRC over the flit as it will arrive
+      if (flit_retype) begin
+        if (beat == 0) data[3:0] = 4'(retype_to);
+        retype_flit[512*beat+:512] = data;
+        if (beat == 3) data[511:480] = tlr_crc32(retype_flit, 252);
+      end
       if (burst_left > 0) begin
         data = flip_one(data);
         burst_left--;
