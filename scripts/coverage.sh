@@ -46,34 +46,39 @@ if ! BUILD_DIR=$build_dir/tb TB_VERILATOR_FLAGS="$flags" bash scripts/run_tests.
 fi
 echo "coverage: built in $(elapsed)"
 
-# Run each test name in its own runner, on the shared binary
-names=$(cat $(ls dv/tests/*.list | grep -v known_issues.list) |
-  awk '$1 !~ /^#/ && NF > 0 { print $1 }' | awk '!seen[$0]++')
-runs=$(cat $(ls dv/tests/*.list | grep -v known_issues.list) | awk '$1 !~ /^#/ && NF > 0' | wc -l)
+# Run each test and seed in its own runner, on the shared binary
+lists=$(ls dv/tests/*.list | grep -v known_issues.list)
+cat $lists | awk '$1 !~ /^#/ && NF > 0' >"$result_dir/all.list"
+runs=$(wc -l <"$result_dir/all.list")
 echo "coverage: running $runs tests, $jobs at a time"
-export BUILD_DIR=$build_dir/tb TB_PREBUILT=1 COVERAGE_DIR=$data_dir result_dir
-printf '%s\n' $names | xargs -P "$jobs" -I{} bash -c '
-  bash scripts/run_tests.sh "$1" >"$result_dir/$1.out" 2>&1
-  echo $? >"$result_dir/$1.rc"
-  echo "  $1: $(tail -n 1 "$result_dir/$1.out")"' _ {}
-unset TB_PREBUILT COVERAGE_DIR
+for index in $(seq 1 "$runs"); do
+  sed -n "${index}p" "$result_dir/all.list" >"$result_dir/run$index.list"
+done
+
+# Each runner takes one test, so it must not fan out itself
+export BUILD_DIR=$build_dir/tb TB_PREBUILT=1 COVERAGE_DIR=$data_dir TEST_JOBS=1 result_dir
+seq 1 "$runs" | xargs -P "$jobs" -I{} bash -c '
+  TEST_LISTS=$result_dir/run$1.list bash scripts/run_tests.sh >"$result_dir/run$1.out" 2>&1
+  echo $? >"$result_dir/run$1.rc"
+  echo "  $(cat "$result_dir/run$1.list"): $(tail -n 1 "$result_dir/run$1.out")"' _ {}
+unset TB_PREBUILT COVERAGE_DIR TEST_JOBS
 echo "coverage: tests finished at $(elapsed)"
 
 # Add up the runners
 passed=0
 failed=0
 rows=()
-for name in $names; do
-  out=$result_dir/$name.out
+for index in $(seq 1 "$runs"); do
+  out=$result_dir/run$index.out
   summary=$(tail -n 1 "$out" 2>/dev/null)
   if ! [[ "$summary" =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
-    echo "coverage: FAIL, no summary from the runner of $name"
+    echo "coverage: FAIL, no summary from the runner of $(cat "$result_dir/run$index.list")"
     status=1
     continue
   fi
   passed=$((passed + BASH_REMATCH[1]))
   failed=$((failed + BASH_REMATCH[2]))
-  [ "$(cat "$result_dir/$name.rc")" = 0 ] || status=1
+  [ "$(cat "$result_dir/run$index.rc")" = 0 ] || status=1
   while read -r row; do rows+=("$row"); done < <(awk '/^test +seed/ { on = 1; next }
     on && NF == 0 { exit } on { print }' "$out")
 done
@@ -103,7 +108,8 @@ top_files=$(ls "$data_dir" | grep -cv '^rbuf_')
 unit_files=$(ls "$data_dir" | grep -c '^rbuf_')
 unit_runs=$(grep -c '^running ' "$build_dir/unit_rbuf.log")
 echo "coverage: merging $top_files top-level and $unit_files replay buffer bench files"
-if [ "$top_files" -ne "$runs" ] || [ "$unit_files" -ne "$unit_runs" ] || [ "$unit_runs" -eq 0 ]; then
+if [ "$top_files" -ne "$runs" ] || [ "$unit_files" -ne "$unit_runs" ] ||
+  [ "$unit_runs" -eq 0 ]; then
   echo "coverage: FAIL, a run left no coverage file"
   status=1
 fi
@@ -112,10 +118,11 @@ if ! verilator_coverage --write "$build_dir/merged.dat" "$data_dir"/*.dat; then
   exit 1
 fi
 verilator_coverage --annotate "$build_dir/annotated" "$build_dir/merged.dat" >/dev/null
-if ! python3 scripts/coverage_report.py "$build_dir/merged.dat" dv/coverage/exclusions.txt \
-  dv/checkers | tee "$report"; then
-  status=1
-fi
+python3 scripts/coverage_report.py "$build_dir/merged.dat" dv/coverage/exclusions.txt \
+  dv/checkers >"$report" 2>&1
+report_status=$?
+cat "$report"
+[ "$report_status" -eq 0 ] || status=1
 echo "coverage: report in $report, annotated sources in $build_dir/annotated"
 echo "coverage: wall time $(elapsed)"
 

@@ -113,7 +113,8 @@ def main():
         line_hit = sum(lines.values())
         arms, arm_hit = unit["arms"]
         total = [total[0] + line_hit, total[1] + len(lines), total[2] + arm_hit, total[3] + arms]
-        print(f"{file_name:24s} {line_hit:4d}/{len(lines):<4d} {percent(line_hit, len(lines)):6.1f} "
+        line_percent = percent(line_hit, len(lines))
+        print(f"{file_name:24s} {line_hit:4d}/{len(lines):<4d} {line_percent:6.1f} "
               f"{arm_hit:4d}/{arms:<4d} {percent(arm_hit, arms):6.1f}")
         misses += [f"{file_name}:{line}" for line, hit in sorted(lines.items()) if not hit]
     line_total = percent(total[0], total[1])

@@ -9,7 +9,7 @@ cd "$root" || exit 1
 build_dir=${BUILD_DIR:-build/tb}
 file_list=${TB_FILELIST:-dv/tb/tb.f}
 test_timeout=${TEST_TIMEOUT:-300}
-test_lists=$(ls dv/tests/*.list | grep -v known_issues.list)
+test_lists=${TEST_LISTS:-$(ls dv/tests/*.list | grep -v known_issues.list)}
 known_list=dv/tests/known_issues.list
 log_dir=$build_dir/logs
 
