@@ -190,9 +190,12 @@ module tlr_csr_sva #(
   c_apb_after_link_reset :
   cover property (after_link_reset && s_apb_psel);
 
-  // Cover a log clear that meets a new event
+  // Cover log clears that meet a new event
   c_first_clear_meets_event :
   cover property (first_clear && (|count_event));
+
+  c_fatal_clear_meets_event :
+  cover property (fatal_clear && fatal_valid_reg && fatal_event);
 
   c_irq :
   cover property (irq);

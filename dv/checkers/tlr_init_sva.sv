@@ -338,6 +338,9 @@ module tlr_init_sva (
   c_init_timeout :
   cover property (@(posedge clk) rst_n && init_timeout_event);
 
+  c_active_ignores_phase1 :
+  cover property (@(posedge clk) in_active && rx_init && rx_phase && quiet);
+
   c_active_phase0_restart :
   cover property (@(posedge clk) in_active && rx_init && !rx_phase && !peer_reset && quiet);
 

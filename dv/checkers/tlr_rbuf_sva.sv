@@ -162,7 +162,8 @@ module tlr_rbuf_sva #(
   cover property (disable iff (!rst_n || link_reset) window_full);
 
   c_ack_wrap_full :
-  cover property (disable iff (!rst_n || link_reset) ack_moves && window_full && ack_next < ack_ptr);
+  cover property (disable iff (!rst_n || link_reset)
+      ack_moves && window_full && ack_next < ack_ptr);
 
   c_ack_in_replay :
   cover property (disable iff (!rst_n || link_reset) ack_moves && replay_active);

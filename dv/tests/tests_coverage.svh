@@ -77,7 +77,7 @@ task automatic test_retrain_link_drop();
   u_agent_a.start_random(40, 1'b1);
   wait_cycles(30);
 
-  // Drive B to a retrain with its counter at the top, then drop the link before the retrain ends
+  // Drive B to a retrain at the top of its counter, and drop the link in the retrain
   reg_write(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF);
   seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 3) & 255;
   fork
@@ -194,7 +194,7 @@ task automatic test_inject_crc_replay();
   expect_that(u_crc_phy_tx_a.inverted == 1, $sformatf(
               "%0d flits with an inverted CRC from A, one expected", u_crc_phy_tx_a.inverted));
 
-  // Check the retries at B, which are two if the injection missed the flit that closed the first
+  // Check B, which retries twice if the injection missed the flit that closed the first retry
   reg_read(1, ADDR_CNT_CRC, count);
   expect_that(count == 1 || count == 2, $sformatf("CNT_CRC %0d at B, 1 or 2 expected", count));
   expect_healthy("CRC injection during a replay");
@@ -231,7 +231,7 @@ task automatic test_rewind_target_passed();
   while (u_agent_b.received_count == received) @(posedge clk);
   wait_cycles(u_chan_ba.delay + 10);
 
-  // Send A back to init with E as the peer's expected number, which A has already seen acknowledged
+  // Send A back to init with E, which A has already seen acknowledged, as the peer number
   $display("[cycle %0d] init flit with expected number %0d on the way to A", cycle, seq);
   filter_start(0);
   forge(0, control_flit(FLIT_INIT, seq, 0, 1'b0));
@@ -243,6 +243,80 @@ task automatic test_rewind_target_passed();
   reg_expect(0, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, "no fatal error at A");
   send_and_settle(40, 40);
   expect_healthy("peer number passed by an acknowledge");
+endtask
+
+// Forge a flit that makes A fatal and place one APB access of A relative to its arrival
+task automatic forged_fatal(input bit [2047:0] flit, input int offset, input bit is_write,
+                            input logic [11:0] addr, input logic [31:0] data,
+                            output logic [31:0] rdata);
+  int type_code;
+  int arrivals;
+  bit slverr;
+  type_code = flit[3:0];
+  arrivals = watch_count[0][SIDE_RX][type_code];
+  filter_start(0);
+  forge(0, flit);
+  // Wait for this flit by its acknowledge field, because idle flits of the peer arrive too
+  while (watch_count[0][SIDE_RX][type_code] == arrivals ||
+         watch_last_seq[0][SIDE_RX][type_code] != flit[11:4] ||
+         watch_last_ack[0][SIDE_RX][type_code] != flit[19:12])
+    @(posedge clk);
+  u_apb_a.transfer_at(watch_last_cycle[0][SIDE_RX][type_code] + offset, is_write, addr, data,
+                      4'hF, rdata, slverr);
+  expect_that(!slverr, "access next to the fatal error answered with pslverr");
+  wait_state(0, STATE_FATAL, 2000, "the forged flit");
+  filter_stop(0);
+
+  // Wait out the channel before the link reset, as software must
+  wait_cycles(100);
+  recover_fatal_ends("the link after a forged flit");
+endtask
+
+// Retry request outside A's window
+function automatic bit [2047:0] request_outside();
+  return control_flit(FLIT_RETRY_REQ, (u_ref_a.wr_ptr + 100) & 255, 0, 1'b0);
+endfunction
+
+// Idle flit with an acknowledge outside A's outstanding range
+function automatic bit [2047:0] ack_outside();
+  return control_flit(FLIT_IDLE, u_ref_b.wr_ptr, (u_ref_a.wr_ptr + 100) & 255, 1'b1);
+endfunction
+
+// FATAL_LOG cleared in the cycle a new fatal error is logged, the error made by a forged flit
+task automatic test_fatal_clear_meets_event(input bit by_ack);
+  int offset;
+  logic [31:0] previous;
+  logic [31:0] data;
+  logic [31:0] log;
+  error_bring_up();
+  send_and_settle(10, 10);
+
+  // Find the cycle that counts the fatal error, the last that still reads the old count
+  offset = -1;
+  for (int probe = 3; probe <= 12; probe++) begin
+    reg_read(0, ADDR_CNT_FATAL, previous);
+    forged_fatal(by_ack ? ack_outside() : request_outside(), probe, 1'b0, ADDR_CNT_FATAL, 0, data);
+    if (data != previous) break;
+    offset = probe;
+  end
+  $display("[cycle %0d] fatal error counted at offset %0d", cycle, offset);
+  expect_that(offset >= 0 && offset < 12, "no cycle found that counts the fatal error");
+
+  // Clear the held log in that cycle, with other pointers than the log holds
+  send_and_settle(5, 0);
+  reg_read(0, ADDR_FATAL_LOG, previous);
+  expect_that(previous[0], "FATAL_LOG of the last probe not held");
+  forged_fatal(by_ack ? ack_outside() : request_outside(), offset, 1'b1, ADDR_FATAL_LOG, 32'h1,
+               data);
+  reg_read(0, ADDR_FATAL_LOG, log);
+  expect_that(log[0] && log[7:4] == (by_ack ? 3 : 2) && log[23:8] != previous[23:8], $sformatf(
+              "FATAL_LOG %08h after a clear in the capture cycle, held %08h", log, previous));
+
+  // Clear it one cycle later, which leaves the log empty
+  forged_fatal(by_ack ? ack_outside() : request_outside(), offset + 1, 1'b1, ADDR_FATAL_LOG,
+               32'h1, data);
+  reg_expect(0, ADDR_FATAL_LOG, 32'h1, 0, "FATAL_LOG cleared after the capture");
+  send_and_settle(20, 20);
 endtask
 
 string coverage_request = "";
@@ -261,6 +335,8 @@ task automatic run_coverage(input string name, output bit found);
     "cov_inject_crc_replay": coverage_test = 7;
     "cov_request_full_window": coverage_test = 8;
     "cov_rewind_target_passed": coverage_test = 9;
+    "cov_fatal_clear_meets_event": coverage_test = 10;
+    "cov_fatal_clear_ack_range": coverage_test = 11;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -320,5 +396,17 @@ end
 initial begin
   wait (coverage_test == 9);
   test_rewind_target_passed();
+  coverage_finished = 1'b1;
+end
+
+initial begin
+  wait (coverage_test == 10);
+  test_fatal_clear_meets_event(1'b0);
+  coverage_finished = 1'b1;
+end
+
+initial begin
+  wait (coverage_test == 11);
+  test_fatal_clear_meets_event(1'b1);
   coverage_finished = 1'b1;
 end
