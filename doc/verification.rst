@@ -1,0 +1,1100 @@
+Verification plan
+=================
+
+Turangi-LLR is verified at the top level with two ``tlr_top`` instances (end A
+and end B) connected back to back through two channel models. Each channel
+delays beats by a set number of cycles (64 unless a test sets
+``+CHANNEL_DELAY``) and can flip bits, corrupt bursts, drop flits, move start
+marks and rewrite the type of a flit under a good CRC. A PHY model drives
+``phy_link_up``, ``phy_retrain_done`` and ``m_phy_tx_ready``, and it can drop the
+link and stall the transmit side. An agent per end sends random flits under
+backpressure and takes delivered flits.
+
+Expected behaviour comes from the specification, never from the RTL:
+
+- ``tlr_ref_end`` is a transaction-level model of one link end. It watches the
+  ports of its end, checks every flit that the end sends and delivers, checks
+  the fatal logs that the tests read, and measures the latencies.
+- ``tlr_tb_scoreboard`` checks, per direction, that every accepted flit reaches
+  the far ``m_rx`` exactly once, in order and intact, and measures the retry
+  recovery.
+- ``tlr_tb_crc`` checks the CRC of every flit on each ``m_phy_tx`` and ``m_rx``
+  against zlib's ``crc32``, called over DPI-C.
+- Bound checkers in ``dv/checkers`` hold the concurrent assertions and the
+  cover points of each unit. ``tlr_pair_cover`` watches both ends at once.
+
+The replay buffer also has a bench of its own (``dv/unit/rbuf``), run at the
+released size and at ``SEQ_W = 4``, ``WINDOW = 4``.
+
+Running the checks
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Command
+     - What it runs
+     - It fails when
+   * - ``make test``
+     - The register header check, the replay buffer bench and every test in
+       ``dv/tests/*.list`` on its fixed seeds
+     - a test fails that is not in ``dv/tests/known_issues.list``
+   * - ``make coverage``
+     - The same checks and tests on a coverage build, then the line, branch and
+       cover point report
+     - a test fails, line or branch coverage is below 90%, a cover point is not
+       hit, or an exclusion has no reason
+   * - ``make formal``
+     - The SymbiYosys proofs at ``SEQ_W = 4``, ``WINDOW = 4``
+     - a property fails or is undecided
+   * - ``make model``
+     - The Murphi models (outside CI)
+     - a model check fails or runs past its time limit
+
+A test passes when it prints ``TEST PASSED``, no checker has reported an error
+and the cycle watchdog has not expired. You can run one test with
+``bash scripts/run_tests.sh NAME``, and ``dv/tests/known_issues.list`` names
+the tests that are allowed to fail, each with its reason.
+
+Targets
+-------
+
+The targets are the requirements' and hold at a 64-cycle channel with the agent
+always offering. Cycles in which the PHY holds ``m_phy_tx_ready`` low with a beat
+waiting are not counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 44 30
+
+   * - Measure
+     - Target
+     - How it is measured
+     - Tests that fail on it
+   * - Transmit latency
+     - at most 2 cycles
+     - The reference model counts from the cycle a first beat is accepted on
+       ``s_tx`` to the cycle that flit's first beat leaves on ``m_phy_tx``,
+       error-free
+     - ``full_rate``
+   * - Receive latency
+     - at most 3 cycles
+     - The reference model counts from the last beat of a good flit on
+       ``s_phy_rx`` to its first beat on ``m_rx``
+     - ``full_rate``
+   * - Retry recovery
+     - at most 168 cycles
+     - The scoreboard counts from the last beat of a damaged protocol flit's bad
+       copy on the receiver's ``s_phy_rx`` (marked by the channel) to the last
+       beat of its good copy on that end's ``m_rx``
+     - ``err_both_directions``, ``err_random`` (single errors)
+   * - Fill, error-free
+     - at least 99%
+     - Protocol flits delivered at the far ``m_rx`` for the first time, against
+       the PHY flit slots offered over the same interval, per direction
+     - ``full_rate``, the soak
+   * - Fill, one flit error in 1,000 each way
+     - at least 93%
+     - As above, at ``+ERROR_PPM=1000`` on both channels
+     - ``err_random``, the soak
+
+A flit slot is four beats taken by the PHY while the link is active. Only the
+first good copy of each sequence number fills a slot. Replayed copies,
+discarded flits, retry requests, retry acknowledges, init flits and idle flits
+leave their slots unfilled. ``full_rate`` and ``err_random`` count every
+protocol flit on ``m_phy_tx``, which is the same figure when no flit is
+replayed and an upper bound otherwise, so the fill at 93% is only measured by
+the first-copy definition in the soak (``dv/tests/tests_soak.svh``, listed in
+``dv/tests/tests_soak.list``).
+
+Every test prints its measured figures as ``METRIC`` lines, and the runner
+collects them into one table. The latencies in that table are the worst seen in
+each test, so a test that drops the link or retrains shows values above the
+targets, which apply to error-free traffic only.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 34 22 20
+
+   * - Feature
+     - Tests
+     - Assertions
+     - Cover points
+   * - Init exchange, bring-up and activation replay
+     - ``bring_up``, ``case_phase1_after_activate``,
+       ``case_link_drop_first_bringup_a`` to ``_c``
+     - ``tlr_init_sva`` (``a_activate_*``, ``a_phase_rise``)
+     - ``c_src_init``, ``c_down_to_init``, ``c_init_to_active``,
+       ``c_rewind_at_activate``
+   * - Sequence numbers, header stamping and the CRC of every flit sent
+     - every test
+     - ``a_write_header``, ``a_retry_req_seq``, ``a_control_payload``
+     - ``c_src_new``, ``c_src_idle``
+   * - Two-cycle transmit path and the choice at each flit boundary
+     - ``full_rate``, ``err_request_meets_new``
+     - ``a_priority``, ``a_new_latency``, ``a_request_same_cycle``,
+       ``a_ack_same_cycle``
+     - ``c_src_*``
+   * - ``s_tx`` framing: unmarked beats dropped, packer held
+     - ``sof_discipline``
+     - ``a_packer_hold``, ``a_packer_burst``
+     - ``c_tx_stray_beat``
+   * - Receive framing, CRC check and two-flit hold
+     - ``framing_cut``, ``err_random``
+     - ``a_hold_no_overwrite``, ``a_hold_one_delivery``, ``a_m_rx_*``
+     - ``c_rx_cut_flit``, ``c_rx_stray_beat``, ``c_rx_bad_crc``
+   * - Sequence check, duplicates and lost flits
+     - ``err_random``, ``err_spurious_request``, ``err_dropped_last``
+     - ``a_expected_step``, ``a_one_class``
+     - ``c_rx_duplicate``, ``c_rx_lost``, ``c_rx_idle_match``
+   * - Window of 64 and acknowledges
+     - ``window``, ``one_way``, ``err_ack_wrap``
+     - ``a_outstanding``, ``a_window_full``, ``a_ack_error``
+     - ``c_window_full``, ``c_ack_wrap_full``, ``c_ack_in_replay``
+   * - Go-back-N replay and the retry acknowledge
+     - ``err_random``, ``err_request_in_replay``, ``case_ack_during_replay``
+     - ``tlr_rrsm_sva``, ``a_read_complete``, ``a_ack_keeps_replay``
+     - ``c_src_retry_ack``, ``c_src_replay``, ``c_rewind_in_replay``
+   * - Retry timeout, reissue, retrain after four tries and fatal after two
+       retrains
+     - ``err_repeated_requests``, ``err_retrain_fatal``,
+       ``cov_activate_tries_max``
+     - ``a_tries_limit``, ``a_retrains_limit``, ``a_retrain_cause``
+     - ``c_timeout_reissue``, ``c_retrain_after_four_tries``,
+       ``c_activate_tries_max``, ``c_lrsm_fatal``
+   * - Link drop and retrain keeping the buffered flits
+     - ``err_drop_in_replay``, ``err_retrain_in_replay``,
+       ``cov_retrain_link_drop``
+     - ``a_link_down``, ``a_retrain_exit``, ``a_drain_first``
+     - ``c_*_to_down``, ``c_retrain_to_init``, ``c_tx_cut_flit``,
+       ``c_tx_drain_new``
+   * - SEC-DED on the replay buffer
+     - ``err_ecc_single``, ``err_ecc_double``, the replay buffer bench
+     - ``a_read_stopped``, ``a_poison_sent``
+     - ``c_ecc_corrected_replay``, ``c_ecc_uncorrectable_replay``,
+       ``c_poison_sent``
+   * - Registers, APB protocol and ``pslverr``
+     - ``csr_reset_values``, ``csr_read_write``, ``csr_strobe``, ``csr_slverr``
+     - ``tlr_csr_sva``
+     - ``c_apb_after_rst_n``
+   * - Counters, saturation, logs and interrupt
+     - ``csr_counters``, ``csr_logs``, ``csr_irq``, ``csr_same_cycle``,
+       ``cov_counter_saturation``, ``cov_fatal_clear_ack_range``
+     - ``count_step``, ``first_capture``, ``fatal_capture``,
+       ``irq_status_mask``
+     - ``c_*_count_saturated``, ``c_first_clear_meets_event``,
+       ``c_fatal_clear_meets_event``, ``c_irq``
+   * - CRC and ECC injection
+     - ``csr_counters``, ``csr_ecc_double``, ``cov_inject_crc_replay``
+     - ``a_crc_injected``, ``a_inject``, ``inject_clear``
+     - ``c_crc_injected_new``, ``c_crc_injected_replay``,
+       ``c_ecc_inject_single``, ``c_ecc_inject_double``
+   * - Reset of one end, link reset, and an access in the first cycle after
+       each
+     - ``rst_one_end_a``, ``rst_one_end_b``, ``rst_link_reset``,
+       ``rst_first_cycle``
+     - ``a_reset_quiet``, ``a_reset_to_down``, ``a_link_reset``,
+       ``pready_reset``
+     - ``c_apb_after_rst_n``, ``c_apb_after_link_reset``, ``c_fatal_to_down``
+
+Error outcomes
+--------------
+
+Each row of the specification's table of errors and their outcomes (section
+*Errors and their outcomes*) is checked as below. The tests check every fatal
+log they read against the reference model and the scoreboard, and they compare
+the counters with the number of events they caused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - Event
+     - Tests
+     - Cover points
+   * - Bad CRC, recovered
+     - ``err_random``, ``err_corrupt_ack``, ``csr_counters``
+     - ``c_rx_bad_crc``, ``c_retry_success``
+   * - Framing error, recovered
+     - ``framing_cut``
+     - ``c_rx_cut_flit``, ``c_rx_stray_beat``
+   * - Reserved type, recovered
+     - ``cov_reserved_type``
+     - ``c_rx_reserved_type``
+   * - Lost flit, recovered
+     - ``err_random_burst``, ``err_dropped_last``
+     - ``c_rx_lost``
+   * - Retry request received, rewind and replay
+     - ``err_random``, ``csr_counters``
+     - ``c_request_served``, ``c_src_replay``
+   * - Single-bit upset in a replayed word
+     - ``err_ecc_single``, ``csr_counters``
+     - ``c_ecc_corrected_replay``
+   * - Uncorrectable upset in a replayed word
+     - ``err_ecc_double``, ``csr_ecc_double``, ``cov_counter_saturation``
+     - ``c_ecc_uncorrectable_replay``, ``c_poison_sent``, ``c_fatal_ecc``
+   * - Four failed requests, or a non-fresh init timeout
+     - ``err_retrain_fatal``, ``case_init_timeout``
+     - ``c_retrain_after_four_tries``, ``c_retrain_init_timeout``
+   * - Fatal cause 1, retry failed after the second retrain
+     - ``err_retrain_fatal``
+     - ``c_fatal_retry_exhausted``
+   * - Fatal cause 2, retry request outside the window
+     - ``case_link_drop_bringup_after_link_reset``,
+       ``cov_fatal_clear_meets_event``
+     - ``c_req_window_error``, ``c_fatal_req_window``
+   * - Fatal cause 3, acknowledge outside the outstanding range
+     - ``case_link_reset_stale_init``, ``cov_fatal_clear_ack_range``, the
+       replay buffer bench (``ack_error`` only)
+     - ``c_fatal_ack_range``
+   * - Fatal cause 4, peer's expected number outside the window
+     - ``cov_init_window``
+     - ``c_init_window_error``, ``c_fatal_init_window``
+   * - Fatal cause 5, fresh phase 0 init flit after traffic
+     - ``rst_one_end_a``, ``rst_one_end_b``, ``cov_peer_reset_in_init``
+     - ``c_fatal_peer_reset``, ``c_init_to_fatal``
+   * - Fatal cause 6, uncorrectable ECC error
+     - ``err_ecc_double``, ``csr_ecc_double``
+     - ``c_fatal_ecc``
+
+Simultaneous events
+-------------------
+
+The specification's table of simultaneous events (section *Simultaneous
+events*) is checked as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Tests
+     - Assertions and cover points
+   * - APB write to a counter in the cycle it counts an event
+     - ``csr_same_cycle``
+     - ``count_step``
+   * - APB read of a counter in the cycle it counts an event
+     - ``csr_same_cycle``
+     - none
+   * - W1C of an ``INT_STATUS`` bit in the cycle of an event of its severity
+     - ``csr_same_cycle``
+     - none
+   * - W1C of ``FIRST_ERR.VALID`` in the cycle of a new event
+     - ``csr_same_cycle``
+     - ``c_first_clear_meets_event``
+   * - W1C of ``FATAL_LOG.VALID`` in the cycle of a new fatal error
+     - ``cov_fatal_clear_ack_range``, ``cov_fatal_clear_meets_event``
+     - ``c_fatal_clear_meets_event``
+   * - Several events in one cycle
+     - none
+     - ``count_step`` (every counter counts its own, in every test)
+   * - APB write of 1 to an injection bit in the cycle the block clears it
+     - none
+     - none
+   * - Several fatal causes in one cycle
+     - none
+     - ``a_fatal_lowest`` (in every test)
+   * - A retry request and the init exchange's rewind in the same cycle
+     - none
+     - ``a_rewind_seq`` (in every test)
+   * - A retry request arriving while a replay is running
+     - ``err_request_in_replay``, ``err_repeated_requests``
+     - ``c_rewind_in_replay`` (not reached by ``err_request_in_replay``)
+   * - An acknowledge arriving during a replay
+     - ``case_ack_during_replay``, ``err_spurious_request``
+     - ``a_ack_keeps_replay``, ``c_ack_in_replay`` (not reached by
+       ``case_ack_during_replay``)
+
+Design review cases
+-------------------
+
+Every case of the design review is run in ``make test``. The design review
+table names the tests of each case, and the table below adds the assertions and
+cover points that watch it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 48 44
+
+   * - Case
+     - Tests
+     - Assertions and cover points
+   * - R1
+     - ``bring_up``, ``case_phase1_after_activate``
+     - ``a_active_ignores_phase1``, ``c_active_ignores_phase1``
+   * - R2
+     - ``err_idle_quiet``, ``case_idle_retry_quiet``
+     - ``c_rx_idle_match``
+   * - R3
+     - ``err_idle_then_flit``, ``case_request_after_delivery``
+     - ``a_retry_req_seq``, ``a_req_window``
+   * - R4
+     - ``err_spurious_request`` (seed 134, 38-cycle channel),
+       ``case_ack_during_replay``, the replay buffer bench
+     - ``a_ack_keeps_replay``, ``c_ack_in_replay``, ``c_timeout_reissue``
+   * - R5
+     - ``full_rate``
+     - ``a_priority``, ``a_new_latency``
+   * - R6
+     - ``sof_discipline``
+     - ``a_packer_burst``, ``c_tx_stray_beat``
+   * - R7
+     - ``framing_cut``
+     - ``a_hold_no_overwrite``, ``c_rx_cut_flit``
+   * - R8
+     - ``rst_one_end_a``, ``rst_one_end_b``, ``case_reset_one_end``
+     - ``a_timeout_not_fresh``, ``c_fatal_peer_reset``
+   * - R9
+     - ``err_both_directions`` (recovery measured)
+     - ``a_request_same_cycle``, ``a_ack_same_cycle``, ``c_both_retry_open``
+   * - S1
+     - ``err_request_meets_new``, ``case_replay_read_before_write``
+     - ``a_read_complete``, ``a_rewind_boundary``
+   * - S2
+     - ``err_drop_mid_flit``, ``case_link_drop_mid_flit``
+     - ``a_drain_first``, ``c_tx_drain_new``
+   * - S3
+     - ``err_retrain_bad_replay``, ``case_replay_error_after_retrain``
+     - ``a_activate_seen``, ``a_activate_timer``
+   * - S4
+     - ``case_link_drop_first_bringup_a`` to ``_c``, ``err_drop_in_bring_up``
+     - ``a_init_fresh_refresh``, ``c_fresh_again``
+   * - M1
+     - ``case_rewind_target_acknowledged``
+     - ``a_rewind_seq``
+   * - M2
+     - ``case_rewind_target_acknowledged``, ``cov_rewind_target_passed``
+     - ``c_rewind_target_passed`` (reached by ``cov_rewind_target_passed``
+       only)
+   * - M3
+     - ``case_link_reset_stale_init``
+     - ``c_fatal_to_down``
+   * - M4
+     - ``case_reset_skips_phase0``
+     - ``c_fatal_peer_reset``
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Corner case
+     - Tests
+     - Cover points
+   * - Both directions failing at once
+     - ``err_both_directions`` (seeds 111 and 112), ``err_random``
+     - ``c_both_retry_open``, ``c_both_replaying``
+   * - A corrupted retry request
+     - ``err_corrupt_request``
+     - ``c_rx_corrupt_retry_req``
+   * - A corrupted retry acknowledge
+     - ``err_corrupt_ack``
+     - ``c_rx_corrupt_retry_ack``, ``c_bad_before_ack``
+   * - An error in a replayed flit
+     - ``err_replayed_flit``, ``cov_inject_crc_replay``
+     - ``c_replay_hit``, ``c_crc_injected_replay``
+   * - Acknowledge wrap with a full window
+     - ``window``, ``one_way``, ``err_ack_wrap`` (150-cycle channel)
+     - ``c_ack_wrap_full`` (reached by ``window``, ``one_way`` and
+       ``cov_request_full_window``)
+   * - A double-bit upset in a buffered flit during replay
+     - ``err_ecc_double``, ``csr_ecc_double``
+     - ``c_ecc_uncorrectable_replay``, ``c_poison_sent``
+   * - A retry request with the window full and the agent stalled
+     - ``cov_request_full_window`` (150-cycle channel)
+     - ``c_req_window_full_stalled``
+
+Formal properties
+-----------------
+
+``make formal`` proves the properties below with SymbiYosys at ``SEQ_W = 4``,
+``WINDOW = 4``, and its output gives the result and the proof depth of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Property
+     - Run by
+   * - Every protocol flit accepted is delivered at the far end exactly once
+       and in order
+     - ``make formal``
+   * - Nothing leaves on ``m_rx`` before its CRC and sequence checks pass
+     - ``make formal``
+   * - A buffer entry is freed only by an acknowledge that covers it
+     - ``make formal``
+   * - At most ``WINDOW`` flits are outstanding
+     - ``make formal``
+   * - A retry request leaves within a bound after a failure, also with the
+       window full and ``s_tx`` stalled
+     - ``make formal``
+   * - A flit is delivered within a bound once the channel stops failing
+     - ``make formal``
+
+Random soak
+-----------
+
+The random soak measures the fill by the first-copy definition above. Its
+tests are in ``dv/tests/tests_soak.svh`` and its seeds in
+``dv/tests/tests_soak.list``. It was not part of the runs reported in this
+document, and its row below is left for its seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Tests
+     - Seeds
+     - Run by
+   * - ``dv/tests/tests_soak.svh``
+     - TO BE FILLED with the seeds of ``dv/tests/tests_soak.list``
+     - ``make test``, ``make coverage``
+
+Cover points
+------------
+
+Cover points are SVA ``cover property`` statements in the bound checkers, so
+each counts once per instance that reaches it. ``make coverage`` adds the hits
+of both ends and both benches, fails on any point that was not hit, and fails
+on a point declared in a checker that left no record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 32 8 22
+
+   * - Cover point
+     - Checker
+     - What it shows
+     - Hits
+     - Hit by
+   * - ``c_src_init``
+     - ``tlr_tx_sva``
+     - An init flit chosen at a flit boundary in init
+     - 21,726
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+   * - ``c_src_retry_req``
+     - ``tlr_tx_sva``
+     - A retry request chosen
+     - 373
+     - ``case_idle_retry_quiet``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 46 more
+   * - ``c_src_retry_ack``
+     - ``tlr_tx_sva``
+     - A retry acknowledge chosen
+     - 358
+     - ``case_ack_during_replay``, ``case_idle_retry_quiet``, ``case_init_timeout`` and 41 more
+   * - ``c_src_replay``
+     - ``tlr_tx_sva``
+     - A replayed flit chosen
+     - 7,366
+     - ``case_ack_during_replay``, ``case_init_timeout``, ``case_link_drop_mid_flit`` and 36 more
+   * - ``c_src_new``
+     - ``tlr_tx_sva``
+     - A new flit from ``s_tx`` chosen
+     - 75,087
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 65 more
+   * - ``c_src_idle``
+     - ``tlr_tx_sva``
+     - An idle flit chosen
+     - 135,253
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+   * - ``c_req_window_full_stalled``
+     - ``tlr_tx_sva``
+     - A retry request chosen while the window is full and ``s_tx`` holds a beat that is not taken
+     - 3
+     - ``cov_request_full_window``
+   * - ``c_crc_injected_new``
+     - ``tlr_tx_sva``
+     - CRC injection applied to a new flit
+     - 47
+     - ``csr_counters``, ``csr_irq``, ``csr_logs`` and 1 more
+   * - ``c_crc_injected_replay``
+     - ``tlr_tx_sva``
+     - CRC injection applied to a replayed flit
+     - 1
+     - ``cov_inject_crc_replay``
+   * - ``c_poison_sent``
+     - ``tlr_tx_sva``
+     - A flit with an uncorrectable word sent
+     - 7
+     - ``cov_counter_saturation``, ``csr_ecc_double``, ``csr_irq`` and 2 more
+   * - ``c_tx_stray_beat``
+     - ``tlr_tx_sva``
+     - An unmarked ``s_tx`` beat dropped where a first beat is due
+     - 83
+     - ``case_reset_one_end``, ``rst_first_cycle``, ``rst_link_reset`` and 3 more
+   * - ``c_tx_cut_flit``
+     - ``tlr_tx_sva``
+     - A flit on ``m_phy_tx`` cut short by a link state change
+     - 79
+     - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a`` and 27 more
+   * - ``c_tx_drain_new``
+     - ``tlr_tx_sva``
+     - Beats of a new flit written to the buffer after the link left active
+     - 56
+     - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``err_drop_in_bring_up`` and 2 more
+   * - ``c_rx_cut_flit``
+     - ``tlr_rx_sva``
+     - A start mark inside a received flit (framing error)
+     - 105
+     - ``case_link_drop_first_bringup_a``, ``case_link_drop_first_bringup_c``, ``case_link_drop_mid_flit`` and 20 more
+   * - ``c_rx_stray_beat``
+     - ``tlr_rx_sva``
+     - An unmarked received beat where a first beat is due (framing error)
+     - 8
+     - ``framing_cut``
+   * - ``c_rx_bad_crc``
+     - ``tlr_rx_sva``
+     - A received flit with a bad CRC
+     - 300
+     - ``case_idle_retry_quiet``, ``case_replay_error_after_retrain``, ``case_request_after_delivery`` and 31 more
+   * - ``c_rx_reserved_type``
+     - ``tlr_rx_sva``
+     - A received flit with a reserved type and a good CRC
+     - 2
+     - ``cov_reserved_type``
+   * - ``c_rx_corrupt_retry_req``
+     - ``tlr_rx_sva``
+     - A received retry request with a bad CRC
+     - 4
+     - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_request``
+   * - ``c_rx_corrupt_retry_ack``
+     - ``tlr_rx_sva``
+     - A received retry acknowledge with a bad CRC
+     - 8
+     - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_ack`` and 1 more
+   * - ``c_rx_duplicate``
+     - ``tlr_rx_sva``
+     - A good duplicate protocol flit discarded
+     - 643
+     - ``case_ack_during_replay``, ``case_init_timeout``, ``case_link_drop_mid_flit`` and 13 more
+   * - ``c_rx_lost``
+     - ``tlr_rx_sva``
+     - A lost flit detected
+     - 9,043
+     - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain`` and 32 more
+   * - ``c_rx_idle_match``
+     - ``tlr_rx_sva``
+     - A good idle flit carrying the expected number
+     - 128,009
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+   * - ``c_retry_success``
+     - ``tlr_lrsm_sva``
+     - A retry closed by delivery or a matching idle
+     - 298
+     - ``case_idle_retry_quiet``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 35 more
+   * - ``c_bad_before_ack``
+     - ``tlr_lrsm_sva``
+     - A failure counted while the retry acknowledge is awaited
+     - 9,042
+     - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``case_reset_skips_phase0`` and 34 more
+   * - ``c_replay_hit``
+     - ``tlr_lrsm_sva``
+     - A failure in the replay after the retry acknowledge (error in a replayed flit)
+     - 60
+     - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 10 more
+   * - ``c_timeout_reissue``
+     - ``tlr_lrsm_sva``
+     - A retry request reissued on timeout
+     - 15
+     - ``err_corrupt_request``, ``err_repeated_requests``, ``err_spurious_request``
+   * - ``c_retrain_after_four_tries``
+     - ``tlr_lrsm_sva``
+     - A retrain requested after four tries
+     - 10
+     - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_retrain_link_drop`` and 5 more
+   * - ``c_retrain_init_timeout``
+     - ``tlr_lrsm_sva``
+     - A retrain requested after a non-fresh init timeout
+     - 2
+     - ``case_init_timeout``
+   * - ``c_activate_tries_max``
+     - ``tlr_lrsm_sva``
+     - An activation with a retry open and four tries used
+     - 1
+     - ``cov_activate_tries_max``
+   * - ``c_lrsm_fatal``
+     - ``tlr_lrsm_sva``
+     - A retry that failed after two retrains
+     - 1
+     - ``err_retrain_fatal``
+   * - ``c_request_served``
+     - ``tlr_rrsm_sva``
+     - A retry request received in active
+     - 358
+     - ``case_ack_during_replay``, ``case_idle_retry_quiet``, ``case_init_timeout`` and 41 more
+   * - ``c_rewind_at_activate``
+     - ``tlr_rrsm_sva``
+     - An activation replay from the peer's expected number
+     - 270
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+   * - ``c_rewind_target_passed``
+     - ``tlr_rrsm_sva``
+     - An activation replay from the acknowledge pointer, the peer's number having been acknowledged
+     - 1
+     - ``cov_rewind_target_passed``
+   * - ``c_req_window_error``
+     - ``tlr_rrsm_sva``
+     - A retry request outside the window
+     - 3
+     - ``case_link_drop_bringup_after_link_reset``, ``cov_fatal_clear_meets_event``
+   * - ``c_init_window_error``
+     - ``tlr_rrsm_sva``
+     - A peer's expected number outside the window at activation
+     - 1
+     - ``cov_init_window``
+   * - ``c_window_full``
+     - ``tlr_rbuf_sva``
+     - The window full
+     - 125,554
+     - ``cov_request_full_window``, ``err_ack_wrap``, ``err_corrupt_request`` and 3 more
+   * - ``c_ack_wrap_full``
+     - ``tlr_rbuf_sva``
+     - An acknowledge that wraps past the top of the sequence space with the window full
+     - 753
+     - ``cov_request_full_window``, ``one_way``, ``window`` and 1 more
+   * - ``c_ack_in_replay``
+     - ``tlr_rbuf_sva``
+     - An acknowledge that frees entries during a replay
+     - 1,947
+     - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``cov_activate_tries_max`` and 22 more
+   * - ``c_rewind_in_replay``
+     - ``tlr_rbuf_sva``
+     - A rewind while a replay runs
+     - 387
+     - ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 7 more
+   * - ``c_ecc_inject_single``
+     - ``tlr_rbuf_sva``
+     - A single-bit ECC injection written
+     - 4,006
+     - ``csr_counters``, replay buffer bench
+   * - ``c_ecc_inject_double``
+     - ``tlr_rbuf_sva``
+     - A double-bit ECC injection written
+     - 620
+     - ``cov_counter_saturation``, ``csr_ecc_double``, ``csr_irq`` and 2 more
+   * - ``c_ecc_corrected_replay``
+     - ``tlr_rbuf_sva``
+     - A single-bit upset corrected during a replay
+     - 330
+     - ``case_link_drop_bringup_after_link_reset``, ``cov_fatal_clear_meets_event``, ``csr_counters`` and 2 more
+   * - ``c_ecc_uncorrectable_replay``
+     - ``tlr_rbuf_sva``
+     - A double-bit upset read during a replay
+     - 67
+     - ``case_link_drop_bringup_after_link_reset``, ``cov_counter_saturation``, ``cov_fatal_clear_meets_event`` and 5 more
+   * - ``c_fifo_full``
+     - ``tlr_fifo_sva``
+     - The replay FIFO full
+     - 4,092
+     - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain`` and 10 more
+   * - ``c_down_to_init``
+     - ``tlr_init_sva``
+     - Link state down to init
+     - 265
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+   * - ``c_init_to_active``
+     - ``tlr_init_sva``
+     - Link state init to active
+     - 272
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+   * - ``c_init_to_down``
+     - ``tlr_init_sva``
+     - Link state init to down
+     - 6
+     - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a`` and 2 more
+   * - ``c_init_to_retrain``
+     - ``tlr_init_sva``
+     - Link state init to retrain
+     - 2
+     - ``case_init_timeout``
+   * - ``c_init_to_fatal``
+     - ``tlr_init_sva``
+     - Link state init to fatal
+     - 1
+     - ``cov_peer_reset_in_init``
+   * - ``c_active_to_init``
+     - ``tlr_init_sva``
+     - Link state active to init
+     - 8
+     - ``case_link_drop_first_bringup_a``, ``case_link_drop_mid_flit``, ``case_reset_skips_phase0`` and 3 more
+   * - ``c_active_to_down``
+     - ``tlr_init_sva``
+     - Link state active to down
+     - 45
+     - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_b`` and 15 more
+   * - ``c_active_to_retrain``
+     - ``tlr_init_sva``
+     - Link state active to retrain
+     - 10
+     - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_retrain_link_drop`` and 5 more
+   * - ``c_active_to_fatal``
+     - ``tlr_init_sva``
+     - Link state active to fatal
+     - 38
+     - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 15 more
+   * - ``c_retrain_to_init``
+     - ``tlr_init_sva``
+     - Link state retrain to init
+     - 11
+     - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 5 more
+   * - ``c_retrain_to_down``
+     - ``tlr_init_sva``
+     - Link state retrain to down
+     - 1
+     - ``cov_retrain_link_drop``
+   * - ``c_fatal_to_down``
+     - ``tlr_init_sva``
+     - Link state fatal to down (link reset)
+     - 32
+     - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 11 more
+   * - ``c_fatal_retry_exhausted``
+     - ``tlr_init_sva``
+     - Fatal cause 1
+     - 1
+     - ``err_retrain_fatal``
+   * - ``c_fatal_req_window``
+     - ``tlr_init_sva``
+     - Fatal cause 2
+     - 3
+     - ``case_link_drop_bringup_after_link_reset``, ``cov_fatal_clear_meets_event``
+   * - ``c_fatal_ack_range``
+     - ``tlr_init_sva``
+     - Fatal cause 3
+     - 6
+     - ``case_link_reset_stale_init``, ``cov_fatal_clear_ack_range``
+   * - ``c_fatal_init_window``
+     - ``tlr_init_sva``
+     - Fatal cause 4
+     - 1
+     - ``cov_init_window``
+   * - ``c_fatal_peer_reset``
+     - ``tlr_init_sva``
+     - Fatal cause 5
+     - 21
+     - ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init``, ``case_reset_one_end`` and 10 more
+   * - ``c_fatal_ecc``
+     - ``tlr_init_sva``
+     - Fatal cause 6
+     - 7
+     - ``cov_counter_saturation``, ``csr_ecc_double``, ``csr_irq`` and 2 more
+   * - ``c_init_timeout``
+     - ``tlr_init_sva``
+     - A non-fresh init timeout
+     - 2
+     - ``case_init_timeout``
+   * - ``c_active_ignores_phase1``
+     - ``tlr_init_sva``
+     - A phase 1 init flit ignored by an active end
+     - 4,477
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+   * - ``c_active_phase0_restart``
+     - ``tlr_init_sva``
+     - A phase 0 init flit sends an active end back to init
+     - 8
+     - ``case_link_drop_first_bringup_a``, ``case_link_drop_mid_flit``, ``case_reset_skips_phase0`` and 3 more
+   * - ``c_fresh_again``
+     - ``tlr_init_sva``
+     - An end sets its fresh flag again after a fresh init flit
+     - 3
+     - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a``, ``case_link_drop_first_bringup_b``
+   * - ``c_crc_count_saturated``
+     - ``tlr_csr_sva``
+     - ``CNT_CRC`` counts an event at 0xFFFFFFFF
+     - 4
+     - ``csr_counters``
+   * - ``c_replay_count_saturated``
+     - ``tlr_csr_sva``
+     - ``CNT_REPLAY`` counts an event at 0xFFFFFFFF
+     - 34
+     - ``csr_counters``, ``csr_same_cycle``
+   * - ``c_ecc_corr_count_saturated``
+     - ``tlr_csr_sva``
+     - ``CNT_ECC_CORR`` counts an event at 0xFFFFFFFF
+     - 1
+     - ``csr_counters``
+   * - ``c_ecc_uncorr_count_saturated``
+     - ``tlr_csr_sva``
+     - ``CNT_ECC_UNCORR`` counts an event at 0xFFFFFFFF
+     - 1
+     - ``cov_counter_saturation``
+   * - ``c_retrain_count_saturated``
+     - ``tlr_csr_sva``
+     - ``CNT_RETRAIN`` counts an event at 0xFFFFFFFF
+     - 1
+     - ``cov_retrain_link_drop``
+   * - ``c_fatal_count_saturated``
+     - ``tlr_csr_sva``
+     - ``CNT_FATAL`` counts an event at 0xFFFFFFFF
+     - 2
+     - ``cov_counter_saturation``
+   * - ``c_apb_after_rst_n``
+     - ``tlr_csr_sva``
+     - An APB transfer starts in the first cycle after ``rst_n``
+     - 4
+     - ``rst_first_cycle``
+   * - ``c_apb_after_link_reset``
+     - ``tlr_csr_sva``
+     - An APB transfer starts in the first cycle after a link reset
+     - 5
+     - ``case_reset_one_end``, ``rst_first_cycle``, ``rst_link_reset``
+   * - ``c_first_clear_meets_event``
+     - ``tlr_csr_sva``
+     - A ``FIRST_ERR`` clear in the cycle of a counted event
+     - 1
+     - ``csr_same_cycle``
+   * - ``c_fatal_clear_meets_event``
+     - ``tlr_csr_sva``
+     - A ``FATAL_LOG`` clear in the cycle of a new fatal error while the log is held
+     - 1
+     - ``cov_fatal_clear_ack_range``
+   * - ``c_irq``
+     - ``tlr_csr_sva``
+     - ``irq`` high
+     - 861,496
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+   * - ``c_both_retry_open``
+     - ``tlr_pair_cover``
+     - Both ends with a retry open
+     - 6,409
+     - ``case_init_timeout``, ``err_both_directions``, ``err_corrupt_request`` and 6 more
+   * - ``c_both_replaying``
+     - ``tlr_pair_cover``
+     - Both ends replaying
+     - 7,323
+     - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_mid_flit`` and 7 more
+   * - ``c_both_bad_with_retry_open``
+     - ``tlr_pair_cover``
+     - A bad flit at either end while both retries are open
+     - 20
+     - ``err_retrain_in_replay``, ``framing_cut``
+
+Code coverage
+-------------
+
+``make coverage`` builds the top-level testbench and the replay buffer bench
+once each with Verilator's ``--coverage-line --coverage-user``. It then runs the
+register header check, both configurations of the replay buffer bench and every
+test of the test lists on that build, four tests at a time (``TEST_JOBS``).
+``verilator_coverage`` merges the coverage files, and
+``scripts/coverage_report.py`` adds up the points of each file in ``rtl/``. The
+report is written to ``build/coverage/coverage_report.txt``, and
+``build/coverage/annotated`` holds the sources annotated by
+``verilator_coverage``.
+
+Verilator 5.052 places its line coverage points on statement blocks and on the
+arms of decisions. The report counts them as follows:
+
+- A line is a source line inside the span of a line or branch point. It is
+  covered when a point that spans it was hit. These are the same lines that
+  ``verilator_coverage --write-info`` lists.
+- A branch is one arm of a decision as Verilator reports it: the ``if`` and
+  the ``else`` point of an ``if`` (an ``else`` that is not written still has a
+  point), each ``else if`` point, each ``case`` item, and the two arms of a
+  ``?:`` operator where Verilator keeps one. A ``case`` without a ``default``
+  has no point for the values that no item matches.
+- Both instances (end A and end B) share their points, and the replay buffer
+  bench adds its own hits to the same lines. A line or branch counts as covered
+  when any instance in any run reached it.
+
+Expressions and toggles are not measured. ``tlr_top``, ``tlr_crc32_beat``,
+``tlr_secded_enc``, ``tlr_secded_dec`` and ``tlr_sram_sp`` hold continuous
+assignments and instances only, so they have no points. Their function is
+checked by the CRC monitors, by the SEC-DED tests of the replay buffer bench
+and by every flit that passes through them.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one point a line, each
+with its reason. The report fails on an exclusion without a reason, on one that
+matches no point, and on an excluded point that was hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded point
+     - Reason
+   * - ``tlr_init.v``, ``default`` arm of the link state ``case``
+     - The state register only holds the five state codes, which assertion
+       ``a_state_range`` checks in every test, so no input reaches the arm.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` on this repository: 80
+top-level tests and six runs of the replay buffer bench, with the one exclusion
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Unit
+     - Lines
+     - Line coverage
+     - Branches
+     - Branch coverage
+   * - ``tlr_tx``
+     - 93 of 93
+     - 100.0%
+     - 61 of 61
+     - 100.0%
+   * - ``tlr_rx``
+     - 107 of 107
+     - 100.0%
+     - 42 of 42
+     - 100.0%
+   * - ``tlr_rbuf``
+     - 58 of 58
+     - 100.0%
+     - 33 of 33
+     - 100.0%
+   * - ``tlr_fifo``
+     - 12 of 12
+     - 100.0%
+     - 11 of 11
+     - 100.0%
+   * - ``tlr_lrsm``
+     - 65 of 65
+     - 100.0%
+     - 23 of 23
+     - 100.0%
+   * - ``tlr_rrsm``
+     - 38 of 38
+     - 100.0%
+     - 18 of 18
+     - 100.0%
+   * - ``tlr_init``
+     - 110 of 110
+     - 100.0%
+     - 47 of 47
+     - 100.0%
+   * - ``tlr_csr``
+     - 145 of 145
+     - 100.0%
+     - 67 of 67
+     - 100.0%
+   * - Total
+     - 628 of 628
+     - 100.0%
+     - 302 of 302
+     - 100.0%
+
+All 80 cover points were hit. Full coverage here means that every block and
+every decision arm ran at least once. It does not mean that every condition
+inside a decision was seen both ways, because expression coverage is not
+measured.
+
+Before the closure tests, one branch was not taken (an activation with a retry
+open and four tries used) and the cover points showed the behaviours below
+without a test. Each now has one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Behaviour
+     - Test
+   * - Activation with a retry open and four tries used
+     - ``cov_activate_tries_max`` (a known issue, see below)
+   * - A flit with a reserved type and a good CRC, in each direction
+     - ``cov_reserved_type``
+   * - A link drop while an end retrains
+     - ``cov_retrain_link_drop``
+   * - A fresh init flit from a reset peer at an end waiting in init
+     - ``cov_peer_reset_in_init``
+   * - Fatal cause 4, the peer's expected number outside the window
+     - ``cov_init_window``
+   * - An activation replay from the acknowledge pointer, the peer's number
+       having been acknowledged
+     - ``cov_rewind_target_passed``
+   * - CRC injection landing on a replayed flit
+     - ``cov_inject_crc_replay``
+   * - A retry request with the window full and the packer stalled
+     - ``cov_request_full_window``
+   * - An event counted at the top of ``CNT_ECC_UNCORR``, ``CNT_FATAL`` and
+       ``CNT_RETRAIN``
+     - ``cov_counter_saturation``, ``cov_retrain_link_drop``
+   * - A ``FATAL_LOG.VALID`` clear in the cycle of a new fatal error
+     - ``cov_fatal_clear_ack_range``, ``cov_fatal_clear_meets_event`` (a
+       known issue, see below)
+
+Two of these tests fail and are listed in ``dv/tests/known_issues.list``.
+
+``cov_activate_tries_max`` fails. After a link drop, the end that replays sends
+an idle flit carrying its next sequence number at the flit boundary of its
+activation cycle, ahead of the activation replay (seed 502: end A sends idle
+110 in cycle 2017, then replays from 78). The peer takes that idle as a lost
+flit in the replay. With four tries used it requests a retrain, which the clean
+replay that follows would have made unnecessary. Under the receive rules of the
+specification, the same idle makes a peer with fewer tries used send one more
+request, and makes a peer with no retry open start a retry.
+
+``cov_fatal_clear_meets_event`` fails on its first forged flit. End A answers a
+retry request for 110, outside its window (``wr_ptr`` 10), with a retry
+acknowledge carrying 110 (seed 510, cycle 967), and then declares fatal cause 2.
+The specification sends a retry acknowledge only for a request that passed the
+window check, so the reference model flags the acknowledge.
+``cov_fatal_clear_ack_range`` runs the same register case with an acknowledge
+outside the outstanding range as the fatal error, and it reaches the cover
+point.
+
+Test time in CI
+~~~~~~~~~~~~~~~
+
+``make coverage`` runs every test that ``make test`` runs, and it fails on the
+same test failures. CI therefore runs ``make coverage`` in place of ``make
+test``, and each test list is simulated once per CI run. ``make test`` stays
+for a quick run without coverage.
+
+The table gives one run of ``make coverage TEST_JOBS=4 BUILD_JOBS=2`` on the
+project's 8-core machine while other jobs shared it (load average near 29), so
+the times are upper figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Wall time
+   * - Top-level coverage build, with the replay buffer bench built and run
+       alongside
+     - 662 s
+   * - 80 top-level tests, four at a time
+     - 151 s
+   * - The same tests one after another (sum of their run times)
+     - 578 s
+   * - Merge and report
+     - under 10 s
+   * - ``make coverage`` in total
+     - 818 s
+   * - Top-level build without coverage, for comparison (Verilator's own
+       report of the ``make test`` build)
+     - 514 s
+
+The top-level build takes most of the time, and a coverage build took no longer
+than a plain one here. Running ``make coverage`` in place of ``make test``
+therefore saves a second build and a second pass over the test list. The soak's
+long seeds add their run time divided by ``TEST_JOBS`` to the test step,
+because ``make coverage`` runs every test and seed of the lists in its own
+runner on the shared binary.
+
+Gaps
+----
+
+These rules of the specification have no test that reaches them and no cover
+point. The assertions named in the table of simultaneous events check them in
+every test, if they occur.
+
+- A retry request and the init exchange's rewind in the same cycle. The request
+  would have to arrive in the first active cycle, which the flit timing of the
+  directed tests does not produce.
+- An APB write of 1 to an injection bit in the cycle the block clears it. The
+  clear follows the flit boundary choice, whose cycle a test cannot place ahead
+  of time from the ports.
+- Several events or several fatal causes in one cycle, and the class or cause
+  that the logs then take.

@@ -52,6 +52,7 @@ software the counters, logs, interrupt and error injection.
 | `make lint` | Verilator `-Wall` and slang on the released build and the reduced build (`SEQ_W=4`, `WINDOW=4`) |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds |
+| `make coverage` | The checks of `make test` on a coverage build, then line, branch and cover point coverage of `rtl/` (the test plan is `doc/verification.rst`) |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis by the stock flow and slow-corner timing before placement (outside CI; needs `FLOW_HOME`) |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test (outside CI) |
@@ -76,6 +77,9 @@ measured by the testbench, which fails a test that misses one.
 | The same with both directions failing at once | at most 168 cycles | 160 cycles worst | `make test` (`err_both_directions`) |
 | Cells after synthesis, ASAP7 | none set | 64,412 | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +289 ps (worst path: APB address to read data, port to port) | `make synth` |
+| Line coverage of `rtl/`, one exclusion | at least 90% | 100.0% (628 of 628 lines) | `make coverage` |
+| Branch coverage of `rtl/`, one exclusion | at least 90% | 100.0% (302 of 302 arms) | `make coverage` |
+| Cover points of the test plan hit | all | 80 of 80 | `make coverage` |
 | Message model, pipeline model | pass | pass (3.9 million, 1.6 million and 0.22 million states) | `make model` |
 
 The synthesis figures are for the netlist before placement, with ideal clocks
@@ -87,9 +91,15 @@ no buffer tree before placement). `make pnr` is not built yet.
 Each line is a missed target, a test that fails, a weakness found or a
 feature not built yet.
 
-- Line and branch coverage, the test plan's cover points and the SymbiYosys
-  proofs at `SEQ_W=4`, `WINDOW=4` are not built yet, and `make pnr` does not
-  exist yet.
+- The SymbiYosys proofs at `SEQ_W=4`, `WINDOW=4` are not built yet, and
+  `make pnr` does not exist yet.
+- After a link drop, the end that replays can send one idle flit ahead of its
+  activation replay. The peer counts it as a lost flit, and with four tries of
+  a retry used it requests a retrain that was not needed
+  (`cov_activate_tries_max`, a known issue).
+- No test reaches a retry request in the cycle of the activation rewind, an
+  injection bit written in the cycle the block clears it, or several events or
+  fatal causes in one cycle. Assertions check these cases if they occur.
 - `make mutants` is not part of CI yet, and it does not pass. Its table
   (`dv/mutants/mutants.tsv`, 30 rows) was run against this RTL: 22 mutants are
   killed and 8 survive. M02, M03 and M16 survived their first tests and are
@@ -112,5 +122,8 @@ feature not built yet.
 - A first beat offered while idle flits are being sent waits for the next flit
   boundary, so the time from valid to the PHY is 2 to 5 cycles; the time from
   acceptance is always 2.
-- No test in `make test` fails at this commit, so `dv/tests/known_issues.list`
-  is empty.
+- An end answers a retry request outside its window with a retry acknowledge
+  before it declares fatal cause 2, where the specification sends none
+  (`cov_fatal_clear_meets_event`, a known issue).
+- `cov_activate_tries_max` and `cov_fatal_clear_meets_event` are the tests in
+  `dv/tests/known_issues.list`.
