@@ -1076,9 +1076,11 @@ the times are upper figures.
        report of the ``make test`` build)
      - 514 s
 
-The top-level build takes most of the time, and a coverage build took no longer
-than a plain one here. Running ``make coverage`` in place of ``make test``
-therefore saves a second build and a second pass over the test list. The soak's
+The top-level build takes most of the time. In the runs made for this plan the
+coverage build took 430 s to 690 s and the plain build 514 s, under a load that
+varied, so coverage adds no clear build cost. Running ``make coverage`` in
+place of ``make test`` therefore saves a second build and a second pass over the
+test list. The soak's
 long seeds add their run time divided by ``TEST_JOBS`` to the test step,
 because ``make coverage`` runs every test and seed of the lists in its own
 runner on the shared binary.
@@ -1087,8 +1089,8 @@ Gaps
 ----
 
 These rules of the specification have no test that reaches them and no cover
-point. The assertions named in the table of simultaneous events check them in
-every test, if they occur.
+point. Where the table of simultaneous events names an assertion, that
+assertion checks the rule in every test if the case occurs.
 
 - A retry request and the init exchange's rewind in the same cycle. The request
   would have to arrive in the first active cycle, which the flit timing of the
