@@ -1074,11 +1074,13 @@ the times are upper figures.
      - 818 s
    * - Top-level build without coverage, for comparison (Verilator's own
        report of the ``make test`` build)
-     - 514 s
+     - 514 s to 528 s
+   * - ``make test`` in total, for comparison (its tests one after another)
+     - 840 s
 
 The top-level build takes most of the time. In the runs made for this plan the
-coverage build took 430 s to 690 s and the plain build 514 s, under a load that
-varied, so coverage adds no clear build cost. Running ``make coverage`` in
+coverage build took 430 s to 690 s and the plain build 514 s to 528 s, under a
+load that varied, so coverage adds no clear build cost. Running ``make coverage`` in
 place of ``make test`` therefore saves a second build and a second pass over the
 test list. The soak's
 long seeds add their run time divided by ``TEST_JOBS`` to the test step,
