@@ -52,6 +52,8 @@ software the counters, logs, interrupt and error injection.
 | `make lint` | Verilator `-Wall` and slang on the released build and the reduced build (`SEQ_W=4`, `WINDOW=4`) |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds, `TEST_JOBS` at a time (all cores by default) |
+| `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds |
+| `make coverage` | The checks of `make test` on a coverage build, then line, branch and cover point coverage of `rtl/` (the test plan is `doc/verification.rst`) |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis by the stock flow and slow-corner timing before placement (outside CI; needs `FLOW_HOME`) |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each row applied to a copy and run against its test, `MUTANT_JOBS` rows at a time (default one per core) |
@@ -82,6 +84,9 @@ measured by the testbench, which fails a test that misses one.
 | Random soak: 20 seeds of 20,000 to 24,000 flits each way, each with its own channel delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
 | Cells after synthesis, ASAP7 | none set | 64,412 | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +289 ps (worst path: APB address to read data, port to port) | `make synth` |
+| Line coverage of `rtl/`, one exclusion | at least 90% | 100.0% (628 of 628 lines) | `make coverage` |
+| Branch coverage of `rtl/`, one exclusion | at least 90% | 100.0% (302 of 302 arms) | `make coverage` |
+| Cover points of the test plan hit | all | 80 of 80 | `make coverage` |
 | Message model, pipeline model | pass | pass (3.9 million, 1.6 million and 0.22 million states) | `make model` |
 
 The synthesis figures are for the netlist before placement, with ideal clocks
@@ -141,6 +146,24 @@ feature not built yet.
   shortened. Its time on two cores has not been measured, because a run with
   `MUTANT_JOBS=2` under `taskset -c 0,1` was stopped after 50 minutes in its
   first build, on a machine at a load average near 30.
+- The SymbiYosys proofs at `SEQ_W=4`, `WINDOW=4` are not built yet, and
+  `make pnr` does not exist yet.
+- After a link drop, the end that replays can send one idle flit ahead of its
+  activation replay. The peer counts it as a lost flit, and with four tries of
+  a retry used it requests a retrain that was not needed
+  (`cov_activate_tries_max`, a known issue).
+- No test reaches a retry request in the cycle of the activation rewind, an
+  injection bit written in the cycle the block clears it, or several events or
+  fatal causes in one cycle. Assertions check these cases if they occur.
+- `make mutants` is not part of CI yet, and it does not pass. Its table
+  (`dv/mutants/mutants.tsv`, 30 rows) was run against this RTL: 22 mutants are
+  killed and 8 survive. M02, M03 and M16 survived their first tests and are
+  killed by tests written for them (`case_init_timeout`,
+  `case_link_drop_bringup_after_link_reset`, `rst_one_end_a`). M11 is proved
+  equivalent by eqy (`scripts/mutant_eqy.sh M11`, 21 minutes). The survivors
+  M07, M10, M18, M26, M29, M30 and M31 change logic that appears unreachable or
+  overwritten before use, but they have neither a test that kills them nor a
+  proof, and none is waived. A full run took about 40 minutes on 8 cores.
 - After a fatal error, software must wait one channel delay plus 20 cycles
   before the link reset, or a stale init flit of the old exchange can complete
   the new one (found by the message model, stated in the specification).
@@ -162,3 +185,8 @@ feature not built yet.
   64 flits (seen in `soak` seed 1005 around cycle 77000).
 - No test in `make test` fails at this commit, so `dv/tests/known_issues.list`
   is empty.
+- An end answers a retry request outside its window with a retry acknowledge
+  before it declares fatal cause 2, where the specification sends none
+  (`cov_fatal_clear_meets_event`, a known issue).
+- `cov_activate_tries_max` and `cov_fatal_clear_meets_event` are the tests in
+  `dv/tests/known_issues.list`.
