@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 RTL_FILES := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/tlr.f)
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v
 
-.PHONY: all lint lint-verilator lint-slang elab test model synth mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test model formal synth mutants clean
 
 all: lint elab test
 
@@ -34,6 +34,9 @@ test:
 
 model:
 	MODEL_BUILD_DIR=$(abspath $(BUILD_DIR))/model bash model/run.sh
+
+formal:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/formal bash scripts/formal.sh
 
 synth:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/synth bash scripts/synth.sh

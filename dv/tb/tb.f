@@ -10,6 +10,9 @@ dv/checkers/tlr_lrsm_sva.sv
 dv/checkers/tlr_rrsm_sva.sv
 dv/checkers/tlr_csr_sva.sv
 dv/checkers/tlr_top_sva.sv
+dv/checkers/tlr_props_sva.sv
+dv/checkers/tlr_pair_props_sva.sv
++incdir+dv/formal
 +incdir+dv/tb
 +incdir+dv/tests
 dv/tb/tlr_tb_apb.sv

@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# Run the SymbiYosys proofs in parallel and print the proof table
+
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build_dir=$(mkdir -p "${BUILD_DIR:-$root/build/formal}" && cd "${BUILD_DIR:-$root/build/formal}" && pwd)
+jobs=${FORMAL_JOBS:-$(nproc)}
+
+# Task, .sby file, kind, properties
+tasks=(
+  "rbuf_prove   tlr_fv_rbuf.sby  induction  P3 acknowledge covers the freed entries"
+  "end_window   tlr_fv_end.sby   induction  P4 at most WINDOW outstanding"
+  "end_retry    tlr_fv_end.sby   induction  P5 retry request leaves within 12 cycles"
+  "end_cover    tlr_fv_end.sby   cover      P5 failure with window full and s_tx stalled"
+  "rx_bmc       tlr_fv_rx.sby    bounded    P2 m_rx only after CRC and sequence checks"
+  "rx_cover     tlr_fv_rx.sby    cover      P2 deliveries, one after a bad flit"
+  "pair_bmc     tlr_fv_pair.sby  bounded    P1 exactly once in order, P3 acknowledged only if delivered, P6 delivery bound"
+  "pair_cover   tlr_fv_pair.sby  cover      P1 deliveries both ways and after a retry"
+)
+
+for tool in sby yosys yosys-abc yices-smt2; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "formal: FAIL, $tool is not on PATH"
+    exit 1
+  fi
+done
+
+# Run one task and write its result line
+run_task() {
+  local name=$1 file=$2 kind=$3
+  local task=${name#*_}
+  local out=$build_dir/$name start end status depth
+  rm -rf "$out"
+  echo "formal: starting $name"
+  start=$(date +%s)
+  (cd "$root/dv/formal" && TMPDIR=/tmp sby -f -d "$out" "$file" "$task") > "$build_dir/$name.log" 2>&1
+  end=$(date +%s)
+  status=$(awk 'NR == 1 { print $1 }' "$out/status" 2>/dev/null)
+  [ -n "$status" ] || status=ERROR
+  depth=$(awk -v t="$task" '$1 == t":" && $2 == "depth" { print $3 }' "$root/dv/formal/$file")
+  [ "$kind" = induction ] && depth=unbounded
+  echo "formal: $name $status in $((end - start)) s"
+  printf '%s %s %s %s %s\n' "$name" "$kind" "${depth:--}" "$status" "$((end - start))" > "$build_dir/$name.result"
+}
+
+# Keep at most $jobs tasks running
+echo "formal: ${#tasks[@]} tasks, $jobs at a time, results in $build_dir"
+total_start=$(date +%s)
+for entry in "${tasks[@]}"; do
+  read -r name file kind _ <<< "$entry"
+  rm -f "$build_dir/$name.result"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run_task "$name" "$file" "$kind" &
+done
+wait
+total=$(($(date +%s) - total_start))
+
+# Print the table and fail on anything but a pass
+failed=0
+echo
+printf '%-11s %-9s %-9s %-7s %6s  %s\n' task kind depth result secs properties
+for entry in "${tasks[@]}"; do
+  read -r name file kind properties <<< "$entry"
+  if [ -f "$build_dir/$name.result" ]; then
+    read -r _ _ depth status secs < "$build_dir/$name.result"
+  else
+    depth=- status=ERROR secs=-
+  fi
+  [ "$status" = PASS ] || failed=$((failed + 1))
+  printf '%-11s %-9s %-9s %-7s %6s  %s\n' "$name" "$kind" "$depth" "$status" "$secs" "$properties"
+done
+echo
+echo "formal: $((${#tasks[@]} - failed)) passed, $failed failed, $total s on $jobs jobs"
+[ "$failed" -eq 0 ]
