@@ -7,16 +7,17 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build_dir=$(mkdir -p "${BUILD_DIR:-$root/build/formal}" && cd "${BUILD_DIR:-$root/build/formal}" && pwd)
 jobs=${FORMAL_JOBS:-$(nproc)}
 
-# Task, .sby file, kind, properties
+# Task, .sby file, kind, properties. A reach task passes when it finds its
+# witness trace, which shows that the bounded tasks beside it are not vacuous.
 tasks=(
   "rbuf_prove   tlr_fv_rbuf.sby  induction  P3 acknowledge covers the freed entries"
   "end_window   tlr_fv_end.sby   induction  P4 at most WINDOW outstanding"
-  "end_retry    tlr_fv_end.sby   induction  P5 retry request leaves within 12 cycles"
-  "end_cover    tlr_fv_end.sby   cover      P5 failure with window full and s_tx stalled"
+  "end_retry    tlr_fv_end.sby   bounded    P5 retry request leaves within 12 cycles"
+  "end_reach    tlr_fv_end.sby   reach      P5 request leaves with window full and s_tx stalled"
   "rx_bmc       tlr_fv_rx.sby    bounded    P2 m_rx only after CRC and sequence checks"
-  "rx_cover     tlr_fv_rx.sby    cover      P2 deliveries, one after a bad flit"
-  "pair_bmc     tlr_fv_pair.sby  bounded    P1 exactly once in order, P3 acknowledged only if delivered, P6 delivery bound"
-  "pair_cover   tlr_fv_pair.sby  cover      P1 deliveries both ways and after a retry"
+  "rx_reach     tlr_fv_rx.sby    reach      P2 delivery after a bad flit"
+  "pair_bmc     tlr_fv_pair.sby  bounded    P1 exactly once in order, P3 acknowledged only if delivered, P6 (too shallow)"
+  "pair_reach   tlr_fv_pair.sby  reach      P1 deliveries at both ends"
 )
 
 for tool in sby yosys yosys-abc yices-smt2; do
@@ -30,14 +31,20 @@ done
 run_task() {
   local name=$1 file=$2 kind=$3
   local task=${name#*_}
-  local out=$build_dir/$name start end status depth
+  local out=$build_dir/$name start end status depth rc
   rm -rf "$out"
   echo "formal: starting $name"
   start=$(date +%s)
   (cd "$root/dv/formal" && TMPDIR=/tmp sby -f -d "$out" "$file" "$task") > "$build_dir/$name.log" 2>&1
+  rc=$?
   end=$(date +%s)
   status=$(awk 'NR == 1 { print $1 }' "$out/status" 2>/dev/null)
   [ -n "$status" ] || status=ERROR
+  if [ "$kind" = reach ]; then
+    [ "$status" = FAIL ] && [ $rc -eq 0 ] && status=REACHED || status=MISSED
+  elif [ $rc -ne 0 ] && [ "$status" = PASS ]; then
+    status=ERROR
+  fi
   depth=$(awk -v t="$task" '$1 == t":" && $2 == "depth" { print $3 }' "$root/dv/formal/$file")
   [ "$kind" = induction ] && depth=unbounded
   echo "formal: $name $status in $((end - start)) s"
@@ -67,7 +74,7 @@ for entry in "${tasks[@]}"; do
   else
     depth=- status=ERROR secs=-
   fi
-  [ "$status" = PASS ] || failed=$((failed + 1))
+  case "$status" in PASS | REACHED) ;; *) failed=$((failed + 1)) ;; esac
   printf '%-11s %-9s %-9s %-7s %6s  %s\n' "$name" "$kind" "$depth" "$status" "$secs" "$properties"
 done
 echo

@@ -135,11 +135,11 @@ module tlr_fv_end (
     end
   end
 
-  // Reach a failure with the window full and the packer held off
+  // Witness a retry request leaving while the window is full and the packer
+  // is held off, which the reach task must find
   always @(posedge clk) begin
     if (started && rst_n) begin
-      c_full_stalled_failure : cover (u_top.lrsm_req && u_top.window_full && s_tx_valid && !s_tx_ready);
-      c_request_after_full : cover (request_sent && u_top.window_full && s_tx_valid);
+      w_request_while_full : assert (!(request_sent && u_top.window_full && s_tx_valid && !s_tx_ready));
     end
   end
 

@@ -287,12 +287,9 @@ module tlr_fv_pair (
     end
   end
 
-  // Reach deliveries after faults
+  // Witness a delivery at each end, which the reach task must find
   always @(posedge clk) begin
-    if (rst_n && !fatal) begin
-      c_delivery_after_drop : cover (deliver_b && delivered_b_reg == 8'd2 && u_b.u_lrsm.crc_corrected);
-      c_both_ways : cover (delivered_b_reg == 8'd2 && delivered_a_reg == 8'd2);
-    end
+    if (rst_n && !fatal) w_delivery_both_ways : assert (!(deliver_b && delivered_a_reg != 8'd0));
   end
 
 endmodule

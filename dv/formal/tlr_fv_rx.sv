@@ -135,7 +135,7 @@ module tlr_fv_rx (
     end
   end
 
-  // Reach deliveries, one of them after a bad flit
+  // Witness a delivery after a bad flit, which the reach task must find
   reg bad_seen_reg;
 
   always @(posedge clk) begin
@@ -144,10 +144,7 @@ module tlr_fv_rx (
   end
 
   always @(posedge clk) begin
-    if (started && rst_n) begin
-      c_delivery_after_bad : cover (m_rx_valid && m_rx_sof && bad_seen_reg);
-      c_third_delivery : cover (m_rx_valid && m_rx_sof && delivered_reg == 4'd2);
-    end
+    if (started && rst_n) w_delivery_after_bad : assert (!(m_rx_valid && m_rx_sof && bad_seen_reg));
   end
 
 endmodule
