@@ -12,7 +12,7 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 tasks=(
   "rbuf_prove   tlr_fv_rbuf.sby  induction  P3 acknowledge covers the freed entries"
   "end_window   tlr_fv_end.sby   induction  P4 at most WINDOW outstanding"
-  "end_retry    tlr_fv_end.sby   bounded    P5 retry request leaves within 12 cycles"
+  "end_retry    tlr_fv_end.sby   bounded    P5 retry request leaves within 5 cycles"
   "end_reach    tlr_fv_end.sby   reach      P5 request leaves with window full and s_tx stalled"
   "rx_bmc       tlr_fv_rx.sby    bounded    P2 m_rx only after CRC and sequence checks"
   "rx_reach     tlr_fv_rx.sby    reach      P2 delivery after a bad flit"
@@ -31,7 +31,7 @@ done
 run_task() {
   local name=$1 file=$2 kind=$3
   local task=${name#*_}
-  local out=$build_dir/$name start end status depth rc
+  local out=$build_dir/$name start end status depth rc cpu
   rm -rf "$out"
   echo "formal: starting $name"
   start=$(date +%s)
@@ -47,8 +47,10 @@ run_task() {
   fi
   depth=$(awk -v t="$task" '$1 == t":" && $2 == "depth" { print $3 }' "$root/dv/formal/$file")
   [ "$kind" = induction ] && depth=unbounded
+  cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$out/logfile.txt" 2>/dev/null | tail -n 1)
   echo "formal: $name $status in $((end - start)) s"
-  printf '%s %s %s %s %s\n' "$name" "$kind" "${depth:--}" "$status" "$((end - start))" > "$build_dir/$name.result"
+  printf '%s %s %s %s %s %s\n' "$name" "$kind" "${depth:--}" "$status" "$((end - start))" "${cpu:--}" \
+    > "$build_dir/$name.result"
 }
 
 # Keep at most $jobs tasks running
@@ -66,16 +68,17 @@ total=$(($(date +%s) - total_start))
 # Print the table and fail on anything but a pass
 failed=0
 echo
-printf '%-11s %-9s %-9s %-7s %6s  %s\n' task kind depth result secs properties
+printf '%-11s %-9s %-9s %-7s %6s %6s  %s\n' task kind depth result secs cpu properties
 for entry in "${tasks[@]}"; do
   read -r name file kind properties <<< "$entry"
   if [ -f "$build_dir/$name.result" ]; then
-    read -r _ _ depth status secs < "$build_dir/$name.result"
+    read -r _ _ depth status secs cpu < "$build_dir/$name.result"
   else
-    depth=- status=ERROR secs=-
+    depth=- status=ERROR secs=- cpu=-
   fi
   case "$status" in PASS | REACHED) ;; *) failed=$((failed + 1)) ;; esac
-  printf '%-11s %-9s %-9s %-7s %6s  %s\n' "$name" "$kind" "$depth" "$status" "$secs" "$properties"
+  printf '%-11s %-9s %-9s %-7s %6s %6s  %s\n' "$name" "$kind" "$depth" "$status" "$secs" "$cpu" \
+    "$properties"
 done
 echo
 echo "formal: $((${#tasks[@]} - failed)) passed, $failed failed, $total s on $jobs jobs"

@@ -3,7 +3,7 @@
 module tlr_props_sva #(
     parameter SEQ_W = 8,
     parameter WINDOW = 64,
-    parameter RETRY_BOUND = 12
+    parameter RETRY_BOUND = 5
 ) (
     input wire clk,
     input wire rst_n,

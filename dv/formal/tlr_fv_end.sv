@@ -18,7 +18,7 @@ module tlr_fv_end (
 
   localparam SEQ_W = 4;
   localparam WINDOW = 4;
-  localparam RETRY_BOUND = 12;
+  localparam RETRY_BOUND = 5;
   localparam [3:0] TYPE_RETRY_REQ = 4'h3;
   localparam [2:0] LINK_ACTIVE = 3'd2;
   localparam [2:0] SRC_RETRY_REQ = 3'd1;

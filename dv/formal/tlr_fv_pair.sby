@@ -5,7 +5,7 @@ reach
 [options]
 timeout 900
 bmc: mode bmc
-bmc: depth 36
+bmc: depth 40
 reach: mode bmc
 reach: depth 40
 reach: expect fail

@@ -53,6 +53,7 @@ software the counters, logs, interrupt and error injection.
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds |
 | `make model` | The Murphi models with rumur (outside CI) |
+| `make formal` | SymbiYosys proofs on the reduced build and the proof table, described in `doc/formal.rst` |
 | `make synth` | ASAP7 synthesis by the stock flow and slow-corner timing before placement (outside CI; needs `FLOW_HOME`) |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test (outside CI) |
 
