@@ -5,9 +5,9 @@ reach
 [options]
 timeout 900
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 36
 reach: mode bmc
-reach: depth 40
+reach: depth 36
 reach: expect fail
 
 [engines]

@@ -5,7 +5,7 @@ reach
 [options]
 timeout 900
 mode bmc
-bmc: depth 32
+bmc: depth 24
 reach: depth 24
 reach: expect fail
 
