@@ -127,56 +127,62 @@ Results
      - induction
      - unbounded
      - PASS
-     - 8
-     - 5
+     - 9
+     - 4
    * - ``end_window``
      - induction
      - unbounded
      - PASS
-     - 117
-     - 34
+     - 285
+     - 56
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 200
-     - 109
+     - 189
+     - 97
    * - ``end_reach``
      - reach
      - 40
      - REACHED
-     - 88
-     - 44
+     - 96
+     - 45
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 117
-     - 75
+     - 103
+     - 61
    * - ``rx_reach``
      - reach
      - 24
      - REACHED
-     - 14
+     - 12
      - 8
    * - ``pair_bmc``
      - bounded
      - 36
      - PASS
-     - 219
-     - 179
+     - 217
+     - 135
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 145
-     - 137
+     - 188
+     - 105
+   * - ``pair_recovery``
+     - reach
+     - 36
+     - REACHED
+     - 152
+     - 85
 
-The whole of ``make formal`` took 350 s with three jobs on the eight-core
-project machine and 301 s under ``taskset -c 0,1``, which gives two jobs.
-The machine was shared with other work during both runs, so the times are
-longer than on an idle machine. Three jobs rather than ``nproc`` were used on
-the eight-core machine because it was shared.
+The whole of ``make formal`` took 437 s with three jobs on the eight-core
+project machine and 330 s under ``taskset -c 0,1``, which gives two jobs. The
+machine was shared with other work during both runs, so the times are longer
+than on an idle machine and vary from run to run. Three jobs rather than
+``nproc`` were used on the eight-core machine because it was shared.
 
 Checking the SVA twins
 ----------------------
@@ -231,11 +237,16 @@ What is not proven
 P6 is not proven. The two ends need about 30 cycles to finish the init exchange
 and deliver a first flit, so a trace that holds a quiet period of 48 cycles
 after a delivered flit is longer than the depth that the pair harness reaches
-within the time limit.
+within the time limit. The bound of 48 cycles was never reached by a run, so
+it is the harness's value and not a measured one. In simulation the twin
+``a_p6_delivery`` checks a looser bound that allows for the channel delay.
 
 P1 holds for every trace of 36 cycles from reset, which covers the init
 exchange and the first flits in each direction, with faults at any point. The
-reach task finds a flit delivered at each end at step 33, but a flit recovered
-by a retry needs a deeper trace than the time limit allows.
-Induction (``abc pdr``) on the pair did not converge within 25 minutes, and
-neither did induction for P2 and P5, which is why those are bounded.
+reach tasks find a flit delivered at each end at step 33 and a delivery after a
+retry that succeeded at step 32. A run to 48 cycles had reached only step 39
+after seven minutes, so the depth stays at 36.
+
+Induction with ``abc pdr`` did not converge for the pair in a run of about 20
+minutes, nor for P2 and P5 in runs of about 10 minutes, which is why those
+properties are bounded.

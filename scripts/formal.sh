@@ -18,6 +18,7 @@ tasks=(
   "rx_reach     tlr_fv_rx.sby    reach      P2 delivery after a bad flit"
   "pair_bmc     tlr_fv_pair.sby  bounded    P1 exactly once in order, P3 acknowledged only if delivered, P6 (too shallow)"
   "pair_reach   tlr_fv_pair.sby  reach      P1 deliveries at both ends"
+  "pair_recovery tlr_fv_pair.sby reach      P1 delivery after a retry that succeeded"
 )
 
 for tool in sby yosys yosys-abc yices-smt2; do
@@ -68,7 +69,7 @@ total=$(($(date +%s) - total_start))
 # Print the table and fail on anything but a pass
 failed=0
 echo
-printf '%-11s %-9s %-9s %-7s %6s %6s  %s\n' task kind depth result secs cpu properties
+printf '%-13s %-9s %-9s %-7s %6s %6s  %s\n' task kind depth result secs cpu properties
 for entry in "${tasks[@]}"; do
   read -r name file kind properties <<< "$entry"
   if [ -f "$build_dir/$name.result" ]; then
@@ -77,7 +78,7 @@ for entry in "${tasks[@]}"; do
     depth=- status=ERROR secs=- cpu=-
   fi
   case "$status" in PASS | REACHED) ;; *) failed=$((failed + 1)) ;; esac
-  printf '%-11s %-9s %-9s %-7s %6s %6s  %s\n' "$name" "$kind" "$depth" "$status" "$secs" "$cpu" \
+  printf '%-13s %-9s %-9s %-7s %6s %6s  %s\n' "$name" "$kind" "$depth" "$status" "$secs" "$cpu" \
     "$properties"
 done
 echo

@@ -287,9 +287,20 @@ module tlr_fv_pair (
     end
   end
 
-  // Witness a delivery at each end, which the reach task must find
+  // Witness a delivery at each end, and one after a retry that succeeded,
+  // which the reach tasks must find
+  reg recovered_reg;
+
   always @(posedge clk) begin
-    if (rst_n && !fatal) w_delivery_both_ways : assert (!(deliver_b && delivered_a_reg != 8'd0));
+    if (!rst_n) recovered_reg <= 1'b0;
+    else if (u_b.u_lrsm.crc_corrected) recovered_reg <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !fatal) begin
+      w_delivery_both_ways : assert (!(deliver_b && delivered_a_reg != 8'd0));
+      w_delivery_after_retry : assert (!(deliver_b && recovered_reg));
+    end
   end
 
 endmodule
