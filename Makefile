@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 RTL_FILES := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/tlr.f)
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage model synth mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage model formal synth pnr gls mutants clean
 
 all: lint elab test
 
@@ -38,6 +38,9 @@ coverage:
 
 model:
 	MODEL_BUILD_DIR=$(abspath $(BUILD_DIR))/model bash model/run.sh
+
+formal:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/formal bash scripts/formal.sh
 
 synth:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/synth bash scripts/synth.sh

@@ -55,6 +55,7 @@ software the counters, logs, interrupt and error injection.
 | `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds |
 | `make coverage` | The checks of `make test` on a coverage build, then line, branch and cover point coverage of `rtl/` (the test plan is `doc/verification.rst`) |
 | `make model` | The Murphi models with rumur (outside CI) |
+| `make formal` | SymbiYosys proofs on the reduced build and the proof table, described in `doc/formal.rst` |
 | `make synth` | ASAP7 synthesis by the stock flow and slow-corner timing before placement (outside CI; needs `FLOW_HOME`) |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each row applied to a copy and run against its test, `MUTANT_JOBS` rows at a time (default one per core) |
 
