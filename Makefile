@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 RTL_FILES := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/tlr.f)
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v
 
-.PHONY: all lint lint-verilator lint-slang elab test model synth mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test model synth pnr mutants clean
 
 all: lint elab test
 
@@ -37,6 +37,10 @@ model:
 
 synth:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/synth bash scripts/synth.sh
+
+# Lay out each unit of tlr_top, or those named in UNITS
+pnr:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/pnr $(if $(UNITS),UNITS="$(UNITS)") bash scripts/pnr.sh
 
 mutants:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/mutants bash scripts/mutants.sh

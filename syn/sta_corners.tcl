@@ -1,0 +1,46 @@
+# Routed timing per corner
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+# Read the extracted parasitics
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { ![file exists $spef] } {
+  puts "corners: FAIL, no parasitics at $spef"
+  exit 1
+}
+read_spef $spef
+
+# Report setup and hold on each corner alone
+set summary [open $::env(REPORTS_DIR)/7_corners.txt w]
+foreach corner $::env(CORNERS) {
+  set scene [get_scenes $corner]
+  set setup_ws [sta::format_time [sta::worst_slack_scene $scene max] 1]
+  set setup_tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene max] 1]
+  set hold_ws [sta::format_time [sta::worst_slack_scene $scene min] 1]
+  set hold_tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene min] 1]
+  puts $summary "corner $corner setup_ws $setup_ws setup_tns $setup_tns hold_ws $hold_ws hold_tns $hold_tns"
+  puts "corners: $corner setup $setup_ws ps (tns $setup_tns), hold $hold_ws ps (tns $hold_tns)"
+
+  foreach delay {max min} {
+    report_checks -scenes $corner -path_delay $delay -group_path_count 5 \
+      -fields {slew cap fanout} -format full_clock_expanded -digits 1 \
+      > $::env(REPORTS_DIR)/7_paths_${corner}_${delay}.rpt
+  }
+}
+
+# Count signal nets that have pins to join but no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins > 1 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts $summary "unrouted $unrouted"
+puts "corners: $unrouted unrouted nets"
+close $summary
