@@ -45,6 +45,10 @@ formal:
 synth:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/synth bash scripts/synth.sh
 
+# Lay out each unit of tlr_top, or those named in UNITS
+pnr:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/pnr $(if $(UNITS),UNITS="$(UNITS)") bash scripts/pnr.sh
+
 mutants:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/mutants bash scripts/mutants.sh
 
