@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 RTL_FILES := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/tlr.f)
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v
 
-.PHONY: all lint lint-verilator lint-slang elab test model synth mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test model synth gls mutants clean
 
 all: lint elab test
 
@@ -37,6 +37,11 @@ model:
 
 synth:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/synth bash scripts/synth.sh
+
+# Gate-level checks of the synthesized netlist, outside CI
+gls:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/gls SYNTH_BUILD_DIR=$(abspath $(BUILD_DIR))/synth \
+	  bash scripts/gls.sh
 
 mutants:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/mutants bash scripts/mutants.sh
