@@ -10,7 +10,7 @@ build=${BUILD_DIR:-$root/build/gls}
 synth_build=${SYNTH_BUILD_DIR:-$root/build/synth}
 flow_home=${FLOW_HOME:-}
 run_timeout=${GLS_TIMEOUT:-3600}
-gls_test=${GLS_TEST:-err_random 101 +ERROR_PPM=1000}
+test_list=${GLS_TESTS:-dv/gls/tests.list}
 steps=${*:-xcheck test}
 failures=0
 summary=()
@@ -38,7 +38,7 @@ finish() {
 }
 
 # Find the tools and the cell models
-for tool in iverilog vvp verilator; do
+for tool in iverilog vvp verilator yosys; do
   command -v $tool >/dev/null || verdict FAIL "setup: $tool not found"
 done
 cells_dir=$flow_home/platforms/asap7/verilog/stdcell
@@ -48,6 +48,9 @@ fi
 [ $failures -eq 0 ] || finish
 cell_models=("$cells_dir"/*RVT*.v "$cells_dir/empty.v")
 macro_models=(dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v)
+lib_dir=$flow_home/platforms/asap7/lib/NLDM
+cell_libs=("$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT_nldm_*.lib*)
+macro_libs=("$lib_dir/fakeram7_256x256.lib" "$lib_dir/fakeram7_256x32.lib")
 
 # Find the netlist, and synthesize if it is missing or older than the RTL
 find_netlist() {
@@ -105,10 +108,13 @@ run_xcheck() {
 }
 
 # Run one top-level test on two netlist instances in Verilator
-run_test() {
-  local name seed args tb_copy obj=$build/tb/obj log start seconds status cycles build_seconds
-  read -r name seed args <<<"$gls_test"
+run_tests() {
+  local name seed args tb_copy flat obj=$build/tb/obj start build_seconds runs=0
   mkdir -p "$build/tb"
+  if [ ! -f "$test_list" ]; then
+    verdict FAIL "test: no test list $test_list"
+    return
+  fi
 
   # Point flip_stored_bit at the flattened macro names
   # Synthesis flattens tlr_top, so each SRAM macro keeps its RTL path only as
@@ -121,26 +127,56 @@ run_test() {
     return
   fi
 
-  echo "gls: building the gate-level testbench in $build/tb"
+  # Model the cells from their Liberty functions
+  # With the ASAP7 cell models in Verilator the testbench never brought the link
+  # up, while the same netlist passes in Icarus, so the cells are rebuilt from
+  # their Liberty functions as plain gates and flip-flops. This also runs about
+  # twenty times faster.
+  echo "gls: flattening the netlist with cell functions from Liberty"
   start=$(date +%s)
+  flat=$build/tb/tlr_top_flat.v
+  if ! yosys -q -l "$build/tb/flatten.log" -p "read_liberty -ignore_miss_func ${cell_libs[*]};
+      read_liberty -lib ${macro_libs[*]}; read_verilog $netlist; hierarchy -top tlr_top;
+      flatten; opt_clean; write_verilog -noattr $flat" >/dev/null 2>&1; then
+    tail -n 20 "$build/tb/flatten.log"
+    verdict FAIL "test: flattening failed, see $build/tb/flatten.log"
+    return
+  fi
+  if [ "$(grep -c '^ *fakeram7_' "$flat")" -ne 4 ]; then
+    verdict FAIL "test: flattened netlist lost its SRAM macros"
+    return
+  fi
+
+  echo "gls: building the gate-level testbench in $build/tb"
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -Wno-TIMESCALEMOD --x-initial unique --x-assign unique -O2 --output-split-cfuncs 2000 \
-      --top-module tlr_tb -f dv/gls/tb_gls.f "$tb_copy" "$netlist" "${cell_models[@]}" \
+      --top-module tlr_tb -f dv/gls/tb_gls.f "$tb_copy" "$flat" \
       -LDFLAGS -lz --Mdir "$obj" -o tlr_tb -j "${BUILD_JOBS:-2}" >"$build/tb/build.log" 2>&1; then
     tail -n 20 "$build/tb/build.log"
     verdict FAIL "test: Verilator build failed, see $build/tb/build.log"
     return
   fi
   build_seconds=$(($(date +%s) - start))
-  echo "gls: built in $build_seconds s"
+  echo "gls: flattened and built in $build_seconds s"
 
-  log=$build/tb/${name}_${seed}.log
+  while read -r name seed args; do
+    case "$name" in '' | \#*) continue ;; esac
+    run_one
+    runs=$((runs + 1))
+  done <"$test_list"
+  [ $runs -gt 0 ] || verdict FAIL "test: $test_list lists no test"
+}
+
+run_one() {
+  local log=$build/tb/${name}_${seed}.log start seconds status cycles
   echo "gls: running $name seed $seed $args"
   start=$(date +%s)
+  # Cut the watchdog to 100,000 cycles, five times the longest listed test, so
+  # that a hang on the netlist fails in a minute instead of a quarter of an hour.
   # shellcheck disable=SC2086
   timeout "$run_timeout" "$obj/tlr_tb" +TEST="$name" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" $args >"$log" 2>&1 </dev/null
+    +verilator+seed+"$seed" +WATCHDOG=100000 $args >"$log" 2>&1 </dev/null
   status=$?
   seconds=$(($(date +%s) - start))
   cycles=$(awk '$1 == "METRIC" && $2 == "cycles" {print $3}' "$log")
@@ -149,7 +185,7 @@ run_test() {
   if [ $status -eq 124 ]; then
     verdict FAIL "test: $name seed $seed, wall clock timeout after $run_timeout s"
   elif [ $status -eq 0 ] && grep -q "^TEST PASSED $name\$" "$log"; then
-    verdict PASS "test: $name seed $seed, ${cycles:-?} cycles, build ${build_seconds} s, run ${seconds} s"
+    verdict PASS "test: $name seed $seed, ${cycles:-?} cycles, run ${seconds} s"
   else
     grep -m1 '^TEST FAILED' "$log" | sed 's/^/  /'
     verdict FAIL "test: $name seed $seed, see $log (exit status $status)"
@@ -159,7 +195,7 @@ run_test() {
 for step in $steps; do
   case $step in
     xcheck) run_xcheck ;;
-    test) run_test ;;
+    test) run_tests ;;
     *) verdict FAIL "unknown step $step" ;;
   esac
 done
