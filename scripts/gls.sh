@@ -52,7 +52,7 @@ lib_dir=$flow_home/platforms/asap7/lib/NLDM
 cell_libs=("$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT_nldm_*.lib*)
 macro_libs=("$lib_dir/fakeram7_256x256.lib" "$lib_dir/fakeram7_256x32.lib")
 
-# Find the netlist, and synthesize if it is missing or older than the RTL
+# Find the netlist, and synthesize if it is missing or older than the sources
 find_netlist() {
   netlist=$(ls "$synth_build"/results/asap7/tlr_top/*/1_synth.v 2>/dev/null | head -1)
   [ -n "$netlist" ] || netlist=$(ls "$synth_build"/results/asap7/tlr_top/*/1_2_yosys.v 2>/dev/null | head -1)
@@ -61,7 +61,7 @@ find_netlist
 if [ -z "$netlist" ]; then
   echo "gls: no netlist in $synth_build, running synthesis"
 elif [ -n "$(find rtl syn -newer "$netlist" -type f | head -1)" ]; then
-  echo "gls: netlist $netlist is older than the RTL, running synthesis"
+  echo "gls: netlist $netlist is older than rtl/ or syn/, running synthesis"
   netlist=
 fi
 if [ -z "$netlist" ]; then
@@ -97,7 +97,7 @@ run_xcheck() {
   grep '^xcheck: \(PASS\|FAIL\|end . [a-z_]* is\)' "$log" | sed 's/^/  /'
   checked=$(awk '/cycles checked after reset/ {print $2}' "$log")
 
-  # Judge by the result line alone
+  # Judge by the result and verdict lines
   if [ $status -eq 124 ]; then
     verdict FAIL "xcheck: wall clock timeout after $run_timeout s"
   elif [ $status -ne 0 ] || ! grep -q '^xcheck: result PASS$' "$log" || grep -q '^xcheck: FAIL' "$log"; then
@@ -107,7 +107,7 @@ run_xcheck() {
   fi
 }
 
-# Run one top-level test on two netlist instances in Verilator
+# Run the listed top-level tests on two netlist instances in Verilator
 run_tests() {
   local name seed args tb_copy flat obj=$build/tb/obj start build_seconds runs=0
   mkdir -p "$build/tb"

@@ -321,7 +321,8 @@ module tlr_gls_xcheck;
   end
 
   // Run one APB transfer on one end
-  // pready is expected in the access phase, with no wait states.
+  // A missing pready counts as an error instead of a wait, because the block
+  // has no wait states.
   task apb_transfer;
     input end_b;
     input write;
@@ -475,7 +476,7 @@ module tlr_gls_xcheck;
     rst_n <= 1'b1;
     checking <= 1'b1;
 
-    // Read the identifier in the first cycle out of reset
+    // Read the identifier right after reset
     apb_read(1'b0, ADDR_ID);
     verdict(read_data === ID_VALUE, "ID read right after reset");
 

@@ -54,6 +54,7 @@ software the counters, logs, interrupt and error injection.
 | `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis by the stock flow and slow-corner timing before placement (outside CI; needs `FLOW_HOME`) |
+| `make gls` | Gate-level checks of the `make synth` netlist: reset from unknown state in Icarus, and the tests in `dv/gls/tests.list` on two netlist instances in Verilator (outside CI; needs `FLOW_HOME`) |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test (outside CI) |
 
 `make elab` and `make synth` read the macro Liberty files from the
@@ -76,11 +77,29 @@ measured by the testbench, which fails a test that misses one.
 | The same with both directions failing at once | at most 168 cycles | 160 cycles worst | `make test` (`err_both_directions`) |
 | Cells after synthesis, ASAP7 | none set | 64,412 | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +289 ps (worst path: APB address to read data, port to port) | `make synth` |
+| Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
+| `err_random` (seed 101, one flit error in 1,000 each way) on the synthesized netlist | pass | pass, 18,349 cycles, 6 damaged flits recovered | `make gls` |
 | Message model, pipeline model | pass | pass (3.9 million, 1.6 million and 0.22 million states) | `make model` |
 
 The synthesis figures are for the netlist before placement, with ideal clocks
 and no wire load, timed on data pins with the reset input excluded (its net has
 no buffer tree before placement). `make pnr` is not built yet.
+
+`make gls` uses the netlist that `make synth` left in the build folder, and
+synthesizes first if there is none or if the RTL is newer. The X check holds
+reset for four cycles on two back-to-back netlist instances with the ASAP7 cell
+models and the SRAM models, all starting from unknown values, then brings the
+link up, sends flits with one injected CRC error and reads registers. The
+control outputs (`s_tx_ready`, `m_phy_tx_valid`, `m_phy_tx_sof`, `m_rx_valid`,
+`m_rx_sof`, `phy_retrain_req`, `irq`, `s_apb_pready` and `s_apb_pslverr`) must
+be known in every cycle after reset. The top-level tests run the testbench
+without the bound checkers, which name RTL internals, on cells that Yosys
+rebuilds from their Liberty functions. The platform's cell models also build in
+Verilator, but with them the testbench never brought the link up. On this
+machine `make gls` took 19 minutes with one build job: 2 minutes for the X
+check, 17 minutes to flatten the netlist and build the testbench, and seconds
+for the tests. The largest build process needed about 2 GB, so you should keep
+`BUILD_JOBS` low while a layout runs.
 
 ## Known issues
 
