@@ -49,6 +49,11 @@ synth:
 pnr:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/pnr $(if $(UNITS),UNITS="$(UNITS)") bash scripts/pnr.sh
 
+# Gate-level checks of the synthesized netlist, outside CI
+gls:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/gls SYNTH_BUILD_DIR=$(abspath $(BUILD_DIR))/synth \
+	  bash scripts/gls.sh
+
 mutants:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/mutants bash scripts/mutants.sh
 

@@ -63,6 +63,8 @@ One `make test` was measured with `TEST_JOBS=4` on a shared 8-core machine at
 21 minutes, 7 of them in the build. Its tests used 1,000 CPU seconds in all, and
 the longest (`soak_fill`) 118 seconds. Each test's log and seconds are kept in
 `build/tb/logs` and in the summary table.
+| `make gls` | Gate-level checks of the `make synth` netlist: reset from unknown state in Icarus, and the tests in `dv/gls/tests.list` on two netlist instances in Verilator (outside CI; needs `FLOW_HOME`) |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test (outside CI) |
 
 `make elab` and `make synth` read the macro Liberty files from the
 OpenROAD-flow-scripts installation named by `FLOW_HOME`. The tests need
@@ -88,6 +90,8 @@ measured by the testbench, which fails a test that misses one.
 | Line coverage of `rtl/`, one exclusion | at least 90% | 100.0% (628 of 628 lines) | `make coverage` |
 | Branch coverage of `rtl/`, one exclusion | at least 90% | 100.0% (302 of 302 arms) | `make coverage` |
 | Cover points of the test plan hit | all | 80 of 80 | `make coverage` |
+| Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
+| `err_random` (seed 101, one flit error in 1,000 each way) on the synthesized netlist | pass | pass, 18,349 cycles, 6 damaged flits recovered | `make gls` |
 | Message model, pipeline model | pass | pass (3.9 million, 1.6 million and 0.22 million states) | `make model` |
 
 The synthesis figures are for the netlist before placement, with ideal clocks
@@ -134,6 +138,21 @@ not reach the default watchdog of 2,000,000 cycles in time. With the
 120,000-cycle watchdog they were run again alone (`MUTANT_JOBS=2`, 16 minutes,
 most of it the first build) and are killed by the check that the link comes
 up.
+`make gls` uses the netlist that `make synth` left in the build folder, and
+synthesizes first if there is none or if the RTL is newer. The X check holds
+reset for four cycles on two back-to-back netlist instances with the ASAP7 cell
+models and the SRAM models, all starting from unknown values, then brings the
+link up, sends flits with one injected CRC error and reads registers. The
+control outputs (`s_tx_ready`, `m_phy_tx_valid`, `m_phy_tx_sof`, `m_rx_valid`,
+`m_rx_sof`, `phy_retrain_req`, `irq`, `s_apb_pready` and `s_apb_pslverr`) must
+be known in every cycle after reset. The top-level tests run the testbench
+without the bound checkers, which name RTL internals, on cells that Yosys
+rebuilds from their Liberty functions. The platform's cell models also build in
+Verilator, but with them the testbench never brought the link up. On this
+machine `make gls` took 19 minutes with one build job: 2 minutes for the X
+check, 17 minutes to flatten the netlist and build the testbench, and seconds
+for the tests. The largest build process needed about 2 GB, so you should keep
+`BUILD_JOBS` low while a layout runs.
 
 ## Known issues
 
