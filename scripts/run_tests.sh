@@ -16,7 +16,7 @@ result_dir=$build_dir/results
 history=$build_dir/durations.txt
 start_all=$(date +%s)
 
-test_lists=$(ls dv/tests/*.list | grep -v known_issues.list)
+test_lists=${TEST_LISTS:-$(ls dv/tests/*.list | grep -v known_issues.list)}
 
 mkdir -p "$log_dir" "$result_dir"
 rm -f "$history.new"
