@@ -27,14 +27,21 @@ elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	bash scripts/elab.sh $(BUILD_DIR)/elab
 
+# Build both benches with line and cover point counters, so that make coverage
+# reports on this run instead of simulating the lists again
+COVERAGE_FLAGS := --coverage-line --coverage-user
+
 test:
 	python3 dv/tests/check_regs_header.py
-	BUILD_DIR=$(abspath $(BUILD_DIR))/unit_rbuf bash dv/unit/rbuf/run.sh
-	BUILD_DIR=$(abspath $(BUILD_DIR))/tb bash scripts/run_tests.sh
+	rm -rf $(BUILD_DIR)/unit_rbuf/coverage $(BUILD_DIR)/tb/coverage
+	mkdir -p $(BUILD_DIR)/unit_rbuf/coverage $(BUILD_DIR)/tb/coverage
+	BUILD_DIR=$(abspath $(BUILD_DIR))/unit_rbuf UNIT_VERILATOR_FLAGS="$(COVERAGE_FLAGS)" \
+	  COVERAGE_DIR=$(abspath $(BUILD_DIR))/unit_rbuf/coverage bash dv/unit/rbuf/run.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR))/tb TB_VERILATOR_FLAGS="$(COVERAGE_FLAGS)" \
+	  COVERAGE_DIR=$(abspath $(BUILD_DIR))/tb/coverage bash scripts/run_tests.sh
 
-# Run every test of make test once, on a coverage build
-coverage:
-	BUILD_DIR=$(abspath $(BUILD_DIR))/coverage bash scripts/coverage.sh
+coverage: test
+	BUILD_DIR=$(abspath $(BUILD_DIR)) bash scripts/coverage.sh
 
 model:
 	MODEL_BUILD_DIR=$(abspath $(BUILD_DIR))/model bash model/run.sh
