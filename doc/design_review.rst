@@ -207,3 +207,39 @@ The models in ``model/`` found the faults below beyond those already listed.
        acknowledge or expected number, and the link recovers after two link
        resets.
      - ``case_reset_skips_phase0``
+
+Closure findings
+----------------
+
+The random soak and the coverage closure tests found two faults in the RTL after
+the block was complete. Both were fixed in the design. Neither loses,
+duplicates or reorders a flit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 6 30 19
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - After an init exchange with flits outstanding, an end sends one or two
+       idle flits while its rewind waits for the first replayed flit. The idle
+       carries the next number to assign, so the peer takes it as a lost flit
+       and every outstanding flit is replayed twice. With four tries used, the
+       peer retrains instead.
+     - medium
+     - While a rewind waits for its first replayed flit, the slot is left
+       empty instead of carrying an idle flit.
+     - ``soak`` seed 1005, ``cov_activate_tries_max`` (assertion
+       ``a_idle_hold``), the message model
+   * - C2
+     - A retry request outside the window was answered with a retry
+       acknowledge, and the rewind read unwritten entries, in the cycles before
+       fatal cause 2 stopped the end.
+     - medium
+     - The request is checked against the window in its verdict cycle, and
+       only a request inside the window is acknowledged and rewound.
+     - ``cov_fatal_clear_meets_event``
