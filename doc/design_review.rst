@@ -212,8 +212,7 @@ Closure findings
 ----------------
 
 The random soak and the coverage closure tests found two faults in the RTL after
-the block was complete. Both were fixed in the design. Neither loses,
-duplicates or reorders a flit.
+the block was complete. Neither loses, duplicates or reorders a flit.
 
 .. list-table::
    :header-rows: 1
@@ -231,10 +230,12 @@ duplicates or reorders a flit.
        and every outstanding flit is replayed twice. With four tries used, the
        peer retrains instead.
      - medium
-     - While a rewind waits for its first replayed flit, the slot is left
-       empty instead of carrying an idle flit.
-     - ``soak`` seed 1005, ``cov_activate_tries_max`` (assertion
-       ``a_idle_hold``), the message model
+     - Not fixed. Leaving the slot empty while the rewind waits passed the
+       message and pipeline models, but broke four directed tests whose cause
+       was not found in time, so the change is not in the design. An idle that
+       names the replay's first flit instead ends the peer's retry early and
+       clears its escalation count, so that fix is wrong.
+     - ``soak`` seed 1005, ``cov_activate_tries_max`` (a known issue)
    * - C2
      - A retry request outside the window was answered with a retry
        acknowledge, and the rewind read unwritten entries, in the cycles before
