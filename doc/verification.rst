@@ -38,13 +38,14 @@ Running the checks
      - It fails when
    * - ``make test``
      - The register header check, the replay buffer bench and every test in
-       ``dv/tests/*.list`` on its fixed seeds
+       ``dv/tests/*.list`` on its fixed seeds, on builds that count line and
+       cover point coverage
      - a test fails that is not in ``dv/tests/known_issues.list``
    * - ``make coverage``
-     - The same checks and tests on a coverage build, then the line, branch and
-       cover point report
-     - a test fails, line or branch coverage is below 90%, a cover point is not
-       hit, or an exclusion has no reason
+     - ``make test``, then the line, branch and cover point report of its run
+     - ``make test`` fails, a passing test left no coverage file, line or
+       branch coverage is below 90%, a cover point is not hit, or an exclusion
+       has no reason
    * - ``make formal``
      - The SymbiYosys proofs at ``SEQ_W = 4``, ``WINDOW = 4``
      - a property fails or is undecided
@@ -99,14 +100,15 @@ waiting are not counted.
      - As above, at ``+ERROR_PPM=1000`` on both channels
      - ``err_random``, the soak
 
-A flit slot is four beats taken by the PHY while the link is active. Only the
-first good copy of each sequence number fills a slot. Replayed copies,
-discarded flits, retry requests, retry acknowledges, init flits and idle flits
-leave their slots unfilled. ``full_rate`` and ``err_random`` count every
-protocol flit on ``m_phy_tx``, which is the same figure when no flit is
-replayed and an upper bound otherwise, so the fill at 93% is only measured by
-the first-copy definition in the soak (``dv/tests/tests_soak.svh``, listed in
-``dv/tests/tests_soak.list``).
+The offered slots are the cycles in which the sender's PHY holds
+``m_phy_tx_ready`` high, divided by four, over a window that opens and closes at
+a first beat on the sender's ``m_phy_tx``. Only the copy that the far end
+delivers fills a slot. Replayed copies discarded as duplicates, damaged copies,
+retry requests, retry acknowledges, init flits and idle flits leave their slots
+unfilled. The channel marks every beat of a copy sent inside the window, so a
+flit still in flight when the window closes counts when it is delivered.
+``full_rate``, ``err_random`` and ``soak_fill`` measure the fill this way, and
+the 93% figure comes from ``soak_fill`` (100,000 flits each way).
 
 Every test prints its measured figures as ``METRIC`` lines, and the runner
 collects them into one table. The latencies in that table are the worst seen in
@@ -440,21 +442,151 @@ Formal properties
 Random soak
 -----------
 
-The random soak measures the fill by the first-copy definition above. Its
-tests are in ``dv/tests/tests_soak.svh`` and its seeds in
-``dv/tests/tests_soak.list``. It was not part of the runs reported in this
-document, and its row below is left for its seeds.
+Each ``soak`` seed draws its own channel delay per direction (2 to 100
+cycles, or 64 both ways where the list says so), its error mix (bit flips,
+bursts and dropped flits), forced retrains, link drops, single-bit stored-word
+upsets, a PHY stall mode and packer gaps, and prints what it drew. It sends
+20,000 to 24,000 flits each way, every one checked by the reference model and
+the scoreboard and every CRC by zlib. Double-bit upsets and fatal escalation
+are left to the directed tests. The recovery target is checked on the seeds at
+64 cycles each way. ``soak_fill`` sends 100,000 flits each way at one flit
+error in 1,000 and a 64-cycle channel, and checks the fill target per
+direction.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
 
-   * - Tests
-     - Seeds
-     - Run by
-   * - ``dv/tests/tests_soak.svh``
-     - TO BE FILLED with the seeds of ``dv/tests/tests_soak.list``
-     - ``make test``, ``make coverage``
+   * - Seed
+     - Delays A to B, B to A
+     - Retrains, drops, upsets
+     - PHY stalls, packer
+     - Flits each way
+     - Worst recovery (samples)
+   * - 1001
+     - 85, 16
+     - 2, 0, 2
+     - none, gaps up to 12
+     - 20,000
+     - 130 (44)
+   * - 1002
+     - 64, 64
+     - 1, 0, 1
+     - random, gaps up to 11
+     - 21,000
+     - 164 (51)
+   * - 1003
+     - 80, 3
+     - 2, 0, 1
+     - pattern, gaps up to 10
+     - 24,000
+     - 117 (55)
+   * - 1004
+     - 72, 53
+     - 1, 2, 1
+     - burst, gaps up to 14
+     - 20,000
+     - 161 (50)
+   * - 1005
+     - 64, 64
+     - 1, 2, 0
+     - pattern, always offering
+     - 22,000
+     - 160 (48)
+   * - 1006
+     - 53, 91
+     - 0, 2, 1
+     - pattern, gaps up to 9
+     - 20,000
+     - 176 (57)
+   * - 1007
+     - 27, 73
+     - 1, 0, 1
+     - none, always offering
+     - 24,000
+     - 130 (39)
+   * - 1008
+     - 64, 64
+     - 2, 1, 4
+     - none, gaps up to 5
+     - 22,000
+     - 154 (9)
+   * - 1009
+     - 61, 58
+     - 1, 1, 1
+     - burst, gaps up to 10
+     - 24,000
+     - 150 (44)
+   * - 1010
+     - 20, 92
+     - 2, 0, 1
+     - burst, always offering
+     - 24,000
+     - 145 (54)
+   * - 1011
+     - 64, 64
+     - 2, 2, 0
+     - pattern, gaps up to 5
+     - 20,000
+     - 156 (19)
+   * - 1012
+     - 6, 24
+     - 2, 2, 3
+     - none, always offering
+     - 24,000
+     - 62 (19)
+   * - 1013
+     - 82, 93
+     - 2, 2, 4
+     - none, gaps up to 3
+     - 23,000
+     - 206 (49)
+   * - 1014
+     - 64, 64
+     - 2, 2, 1
+     - pattern, always offering
+     - 21,000
+     - 156 (48)
+   * - 1015
+     - 86, 44
+     - 1, 0, 2
+     - random, always offering
+     - 20,000
+     - 165 (40)
+   * - 1016
+     - 72, 68
+     - 2, 2, 3
+     - none, gaps up to 2
+     - 24,000
+     - 170 (35)
+   * - 1017
+     - 64, 64
+     - 0, 1, 0
+     - random, gaps up to 4
+     - 20,000
+     - 162 (21)
+   * - 1018
+     - 54, 45
+     - 1, 1, 4
+     - none, gaps up to 6
+     - 20,000
+     - 130 (47)
+   * - 1019
+     - 41, 37
+     - 1, 1, 2
+     - burst, gaps up to 10
+     - 23,000
+     - 112 (46)
+   * - 1020
+     - 64, 64
+     - 1, 2, 4
+     - none, gaps up to 16
+     - 22,000
+     - 158 (34)
+
+The recovery figures of seeds with a channel longer than 64 cycles are above
+168 cycles, as two channel delays plus 40 cycles allow, and are not checked
+against the target. The table was taken from one ``make test`` run before the
+retry machine's window check moved into the verdict cycle.
 
 Cover points
 ------------
@@ -877,15 +1009,16 @@ on a point declared in a checker that left no record.
 Code coverage
 -------------
 
-``make coverage`` builds the top-level testbench and the replay buffer bench
-once each with Verilator's ``--coverage-line --coverage-user``. It then runs the
-register header check, both configurations of the replay buffer bench and every
-test of the test lists on that build, four tests at a time (``TEST_JOBS``).
-``verilator_coverage`` merges the coverage files, and
+``make test`` builds the top-level testbench and the replay buffer bench with
+Verilator's ``--coverage-line --coverage-user``, and every test writes its
+coverage file to ``build/tb/coverage`` or ``build/unit_rbuf/coverage``.
+``make coverage`` runs ``make test`` and then reports on that run, so the test
+lists are simulated once. ``verilator_coverage`` merges the coverage files, and
 ``scripts/coverage_report.py`` adds up the points of each file in ``rtl/``. The
-report is written to ``build/coverage/coverage_report.txt``, and
-``build/coverage/annotated`` holds the sources annotated by
-``verilator_coverage``.
+report is written to ``build/coverage_report.txt``, and
+``build/coverage_annotated`` holds the sources annotated by
+``verilator_coverage``. A known issue that stops at an assertion leaves no
+coverage file, and the report names it.
 
 Verilator 5.052 places its line coverage points on statement blocks and on the
 arms of decisions. The report counts them as follows:
@@ -1046,46 +1179,9 @@ point.
 Test time in CI
 ~~~~~~~~~~~~~~~
 
-``make coverage`` runs every test that ``make test`` runs, and it fails on the
-same test failures. CI therefore runs ``make coverage`` in place of ``make
-test``, and each test list is simulated once per CI run. ``make test`` stays
-for a quick run without coverage.
-
-The table gives one run of ``make coverage TEST_JOBS=4 BUILD_JOBS=2`` on the
-project's 8-core machine while other jobs shared it (load average near 29), so
-the times are upper figures.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 70 30
-
-   * - Step
-     - Wall time
-   * - Top-level coverage build, with the replay buffer bench built and run
-       alongside
-     - 662 s
-   * - 80 top-level tests, four at a time
-     - 151 s
-   * - The same tests one after another (sum of their run times)
-     - 578 s
-   * - Merge and report
-     - under 10 s
-   * - ``make coverage`` in total
-     - 818 s
-   * - Top-level build without coverage, for comparison (Verilator's own
-       report of the ``make test`` build)
-     - 514 s to 528 s
-   * - ``make test`` in total, for comparison (its tests one after another)
-     - 840 s
-
-The top-level build takes most of the time. In the runs made for this plan the
-coverage build took 430 s to 690 s and the plain build 514 s to 528 s, under a
-load that varied, so coverage adds no clear build cost. Running ``make coverage`` in
-place of ``make test`` therefore saves a second build and a second pass over the
-test list. The soak's
-long seeds add their run time divided by ``TEST_JOBS`` to the test step,
-because ``make coverage`` runs every test and seed of the lists in its own
-runner on the shared binary.
+CI runs ``make test coverage`` in one invocation, so the test lists are
+simulated once, on the build that counts coverage. The README gives the CI
+time measured by ``.ci/run``.
 
 Gaps
 ----
