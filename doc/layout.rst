@@ -127,6 +127,18 @@ the largest step, on a shared 8-core machine with four threads a unit.
      - Unrouted
      - Run (min)
      - Peak (GB)
+   * - ``tlr_rbuf``
+     - 21,585 and 4 macros
+     - 9,047
+     - 36%
+     - +418
+     - +44
+     - +573
+     - +1
+     - 0
+     - 0
+     - 150
+     - 10.9
    * - ``tlr_csr``
      - 3,309
      - 389
@@ -177,17 +189,19 @@ the largest step, on a shared 8-core machine with four threads a unit.
      - 1.3
 
 The total negative slack of setup and of hold is zero at both corners in every
-unit of this table. The worst setup path of ``tlr_rrsm`` runs from the input
-``wr_ptr`` through 12 cells to the output ``rewind_seq``, with no register in
-between, so it has only the 750 ps that the two port budgets leave. The worst
+unit of this table. The detailed router needed five passes on ``tlr_rbuf``,
+the first of which left 3,211 violations. The worst setup path of ``tlr_rrsm``
+runs from the input ``wr_ptr`` through 12 cells to the output ``rewind_seq``,
+with no register in between, so it has only the 750 ps that the two port
+budgets leave. The worst
 setup path of ``tlr_csr`` is of the same kind, from ``s_apb_paddr`` to
 ``s_apb_prdata``.
 
 Units not yet routed
 --------------------
 
-The layouts of ``tlr_rx``, ``tlr_rbuf`` and ``tlr_tx`` have not been carried to
-the end, so they have no routed figures. Their best figures so far are those of
+The layouts of ``tlr_rx`` and ``tlr_tx`` have not been carried to the end, so
+they have no routed figures. Their best figures so far are those of
 the flow after global routing, where slack is the worst over both corners
 together.
 
@@ -208,16 +222,13 @@ together.
      - +397
      - +2.5
      - 0
-   * - ``tlr_rbuf``
-     - 21,585 and 4 macros
-     - 9,047
-     - 36%
-     - +327
-     - +0.5
+   * - ``tlr_tx``
+     - 15,397
+     - 2,306
+     - 43%
+     - +130
+     - +12.5
      - 0
 
-The detailed router's first pass on ``tlr_rbuf`` left 3,211 violations, and
-its later passes had not finished. ``tlr_rx`` was stopped in detailed routing
-and picks up from global routing when it is run again. ``tlr_tx`` has no
-layout with the port budget above beyond its first steps. Until these three
-units pass, ``make pnr`` fails.
+Neither finished detailed routing. A repeated ``make pnr`` picks both up from
+global routing, and it fails until they pass.
