@@ -164,17 +164,17 @@ the largest step, on a shared 8-core machine with four threads a unit.
      - 6
      - 1.2
    * - ``tlr_rrsm``
-     - 606
-     - 66
-     - 46%
-     - +56
-     - +46
-     - +435
-     - +33
+     - 785
+     - 87
+     - 44%
+     - +37
+     - +39
+     - +423
+     - +30
      - 0
      - 0
-     - 7
-     - 1.3
+     - 15
+     - 1.2
    * - ``tlr_init``
      - 486
      - 53
@@ -190,12 +190,13 @@ the largest step, on a shared 8-core machine with four threads a unit.
 
 The total negative slack of setup and of hold is zero at both corners in every
 unit of this table. The detailed router needed five passes on ``tlr_rbuf``,
-the first of which left 3,211 violations. The worst setup path of ``tlr_rrsm``
-runs from the input ``wr_ptr`` through 12 cells to the output ``rewind_seq``,
-with no register in between, so it has only the 750 ps that the two port
-budgets leave. The worst
-setup path of ``tlr_csr`` is of the same kind, from ``s_apb_paddr`` to
-``s_apb_prdata``.
+the first of which left 3,211 violations. ``tlr_rrsm`` was laid out
+again after its retry request check moved into the verdict cycle, and its row
+gives that run. Its worst setup path runs from the input ``ack_ptr`` through the new window
+compare to the output ``rrsm_ack_seq`` with no register in between, so it has only the 750 ps that the
+two port budgets leave. The other rows ran on the RTL before that change, which
+touches no other unit. The worst setup path of ``tlr_csr`` is of the same kind,
+from ``s_apb_paddr`` to ``s_apb_prdata``.
 
 Units not yet routed
 --------------------
