@@ -2,7 +2,7 @@ Layout
 ======
 
 Turangi-LLR is laid out on ASAP7 by the stock OpenROAD flow one unit at a
-time. The synthesized ``tlr_top`` is 64,412 cells, which is past the 40,000
+time. The synthesized ``tlr_top`` is 65,016 cells, which is past the 40,000
 cells that the flow is expected to take whole, so each of the seven units of
 ``tlr_top`` is placed and routed on its own. Every unit is built from the same
 flow configuration (``syn/unit.mk``) and the same constraints
@@ -139,6 +139,18 @@ the largest step, on a shared 8-core machine with four threads a unit.
      - 0
      - 150
      - 10.9
+   * - ``tlr_tx``
+     - 15,397
+     - 2,306
+     - 43%
+     - +173
+     - +19
+     - +502
+     - +9
+     - 0
+     - 0
+     - 50
+     - 6.4
    * - ``tlr_csr``
      - 3,309
      - 389
@@ -198,13 +210,12 @@ two port budgets leave. The other rows ran on the RTL before that change, which
 touches no other unit. The worst setup path of ``tlr_csr`` is of the same kind,
 from ``s_apb_paddr`` to ``s_apb_prdata``.
 
-Units not yet routed
---------------------
+Unit not yet routed
+-------------------
 
-The layouts of ``tlr_rx`` and ``tlr_tx`` have not been carried to the end, so
-they have no routed figures. Their best figures so far are those of
-the flow after global routing, where slack is the worst over both corners
-together.
+The layout of ``tlr_rx`` has not been carried to the end, so it has no routed
+figures. Its best figures so far are those of the flow after global routing,
+where slack is the worst over both corners together.
 
 .. list-table:: After global routing
    :header-rows: 1
@@ -223,13 +234,6 @@ together.
      - +397
      - +2.5
      - 0
-   * - ``tlr_tx``
-     - 15,397
-     - 2,306
-     - 43%
-     - +130
-     - +12.5
-     - 0
 
-Neither finished detailed routing. A repeated ``make pnr`` picks both up from
-global routing, and it fails until they pass.
+It did not finish detailed routing. A repeated ``make pnr`` picks it up from
+global routing, and it fails until the unit passes.

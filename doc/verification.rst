@@ -467,126 +467,126 @@ direction.
      - 2, 0, 2
      - none, gaps up to 12
      - 20,000
-     - 130 (44)
+     - 130 (52)
    * - 1002
      - 64, 64
      - 1, 0, 1
      - random, gaps up to 11
      - 21,000
-     - 164 (51)
+     - 165 (46)
    * - 1003
      - 80, 3
      - 2, 0, 1
      - pattern, gaps up to 10
      - 24,000
-     - 117 (55)
+     - 117 (52)
    * - 1004
      - 72, 53
      - 1, 2, 1
      - burst, gaps up to 14
      - 20,000
-     - 161 (50)
+     - 161 (34)
    * - 1005
      - 64, 64
      - 1, 2, 0
      - pattern, always offering
      - 22,000
-     - 160 (48)
+     - 159 (39)
    * - 1006
      - 53, 91
      - 0, 2, 1
      - pattern, gaps up to 9
      - 20,000
-     - 176 (57)
+     - 176 (40)
    * - 1007
      - 27, 73
      - 1, 0, 1
      - none, always offering
      - 24,000
-     - 130 (39)
+     - 130 (36)
    * - 1008
      - 64, 64
      - 2, 1, 4
      - none, gaps up to 5
      - 22,000
-     - 154 (9)
+     - 158 (10)
    * - 1009
      - 61, 58
      - 1, 1, 1
      - burst, gaps up to 10
      - 24,000
-     - 150 (44)
+     - 150 (36)
    * - 1010
      - 20, 92
      - 2, 0, 1
      - burst, always offering
      - 24,000
-     - 145 (54)
+     - 146 (57)
    * - 1011
      - 64, 64
      - 2, 2, 0
      - pattern, gaps up to 5
      - 20,000
-     - 156 (19)
+     - 156 (16)
    * - 1012
      - 6, 24
      - 2, 2, 3
      - none, always offering
      - 24,000
-     - 62 (19)
+     - 62 (23)
    * - 1013
      - 82, 93
      - 2, 2, 4
      - none, gaps up to 3
      - 23,000
-     - 206 (49)
+     - 206 (54)
    * - 1014
      - 64, 64
      - 2, 2, 1
      - pattern, always offering
      - 21,000
-     - 156 (48)
+     - 156 (47)
    * - 1015
      - 86, 44
      - 1, 0, 2
      - random, always offering
      - 20,000
-     - 165 (40)
+     - 166 (39)
    * - 1016
      - 72, 68
      - 2, 2, 3
      - none, gaps up to 2
      - 24,000
-     - 170 (35)
+     - 170 (47)
    * - 1017
      - 64, 64
      - 0, 1, 0
      - random, gaps up to 4
      - 20,000
-     - 162 (21)
+     - 163 (25)
    * - 1018
      - 54, 45
      - 1, 1, 4
      - none, gaps up to 6
      - 20,000
-     - 130 (47)
+     - 130 (52)
    * - 1019
      - 41, 37
      - 1, 1, 2
      - burst, gaps up to 10
      - 23,000
-     - 112 (46)
+     - 112 (52)
    * - 1020
      - 64, 64
      - 1, 2, 4
      - none, gaps up to 16
      - 22,000
-     - 158 (34)
+     - 158 (32)
 
 The recovery figures of seeds with a channel longer than 64 cycles are above
 168 cycles, as two channel delays plus 40 cycles allow, and are not checked
-against the target. The table was taken from one ``make test`` run before the
-retry machine's window check moved into the verdict cycle.
+against the target. The recovery column is from the ``make test`` run of ``.ci/run`` on this
+repository.
 
 Cover points
 ------------
