@@ -67,7 +67,10 @@ software the counters, logs, interrupt and error injection.
 
 CI (`.ci/run`) runs `make lint`, `make elab`, `make test coverage` (one
 invocation, so the test lists are simulated once), `make formal` and
-`make mutants`. `make elab`, `make synth`, `make pnr` and `make gls` read the
+`make mutants`. One run of `.ci/run` on a clean clone with an empty HOME took
+19 minutes after the package installation on the 8-core machine (lint and elab
+6 s, test and coverage 559 s, formal 87 s, mutants 491 s). Its time on two
+cores has not been measured. `make elab`, `make synth`, `make pnr` and `make gls` read the
 flow and its macro files from the OpenROAD-flow-scripts installation named by
 `FLOW_HOME`. The tests need Verilator 5.052 and zlib (`zlib1g-dev`), and
 `make mutants` uses `ccache` when it is installed.
@@ -91,7 +94,7 @@ fails a test that misses one.
 | Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (304 of 304 arms) | `make coverage` |
 | Cover points of the test plan | all hit | 80 of 80 | `make coverage` |
 | Proofs at `SEQ_W=4`, `WINDOW=4` | every task passes | 9 of 9 tasks pass in 87 s: P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P1 bounded at 36 cycles, P6 not proved | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | @MUTANTS@ | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 3 proved equivalent (M11, M26, M30), 1 waived (M31), none surviving, in 491 s | `make mutants` |
 | Cells after synthesis, ASAP7 | none set | 65,016 (65,012 standard cells, 4 macros) | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +210 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
