@@ -169,7 +169,8 @@ not done.
   fatal causes in one cycle. Assertions check these cases if they occur.
 - Mutant M31 is waived: it changes `m_phy_tx_sof` only while `m_phy_tx_valid`
   is low, where the specification defines no value.
-- `make mutants` was not timed on two cores on a quiet machine.
+- `.ci/run` was not timed on two cores. From the CPU time of its steps on eight
+  cores it should stay well inside 120 minutes, but that is an estimate.
 - With the platform's ASAP7 cell models, the gate-level testbench in Verilator
   never brought the link up, while the same netlist comes up in Icarus and with
   cells that Yosys builds from their Liberty functions. `make gls` uses the
