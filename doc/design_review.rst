@@ -230,12 +230,16 @@ the block was complete. Neither loses, duplicates or reorders a flit.
        and every outstanding flit is replayed twice. With four tries used, the
        peer retrains instead.
      - medium
-     - Not fixed. Leaving the slot empty while the rewind waits passed the
-       message and pipeline models, but broke four directed tests whose cause
-       was not found in time, so the change is not in the design. An idle that
-       names the replay's first flit instead ends the peer's retry early and
-       clears its escalation count, so that fix is wrong.
-     - ``soak`` seed 1005, ``cov_activate_tries_max`` (a known issue)
+     - The init replay is sent behind a retry acknowledge of its first
+       number, as a replay that answers a request is, and no flit starts in
+       the activation cycle, whose rewind target is chosen one cycle later.
+       The acknowledge covers the buffer's read latency, so no idle goes out
+       ahead of the replay. An idle that names the replay's first flit would
+       end the peer's retry early and clear its escalation count, so that fix
+       was rejected.
+     - ``soak`` seed 1005, ``cov_activate_tries_max``, assertions
+       ``a_idle_no_replay``, ``a_activate_hold`` and ``a_init_ack``, and the
+       idle checks of both Murphi models
    * - C2
      - A retry request outside the window was answered with a retry
        acknowledge, and the rewind read unwritten entries, in the cycles before

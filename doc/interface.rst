@@ -308,7 +308,8 @@ At each flit boundary the next flit is chosen in this order:
 
 #. init flit, while the link is in its init exchange (nothing else is sent then);
 #. retry request, while this end is asking the peer for a replay;
-#. retry acknowledge, while this end owes the peer an answer to a retry request;
+#. retry acknowledge, while this end owes the peer an answer to a retry request
+   or has just become active;
 #. replayed flit, while a replay is running;
 #. new protocol flit, if its first beat is valid on ``s_tx`` at that point and a
    new flit may be taken;
@@ -395,12 +396,23 @@ flit from its peer, and ignores every non-init flit until then. It then sends
 ``phase`` 1. It becomes active once it has sent a phase 1 flit and has received
 either a phase 1 init flit or any good non-init flit from the peer. On becoming
 active it replays from the peer's expected number ``P`` (taken from the last
-accepted init flit), with no retry acknowledge. ``P`` normally lies between the
+accepted init flit). ``P`` normally lies between the
 oldest unacknowledged sequence number and the next number to assign, both
 included. An acknowledge received after the init flit can have passed ``P``
 (``P`` is then at most ``WINDOW`` behind the oldest unacknowledged number), and
 the replay then starts at the oldest unacknowledged number instead. Any other
 ``P`` is outside the window, and the end declares fatal.
+
+The init replay starts like any other replay. No flit starts in the cycle in
+which the end becomes active, because the replay's first number is chosen in
+the next cycle. At the next flit boundary the end sends a retry acknowledge
+carrying that number (after its own retry request, if it has one to send), and
+the replay follows it. The acknowledge covers the time the buffer takes to
+read the first replayed flit. An idle flit in its place would carry the next
+number to assign, which the peer would take as a lost flit. The acknowledge
+changes nothing at the peer. A peer without a retry open ignores it, and a peer
+with a retry open has counted its acknowledge as seen on becoming active (see
+Retry).
 
 A fresh end ignores a non-fresh init flit. An active end ignores phase 1 init
 flits, because more of them can still be in the channel after the exchange. A

@@ -176,6 +176,10 @@ Early link reset                   A fatal end link reset while its peer's old p
                                    flit is in flight completes the new exchange on it, so
                                    the peer never sees the reset and an old acknowledge
                                    frees a flit that was never delivered.
+Idle ahead of the init replay      On activation the rewind waits for the next boundary, so   ``activation_idle.case``
+                                   an idle carrying the next number to assign goes out
+                                   ahead of the replay and the peer takes it as a lost
+                                   flit. Both models report it as an error.
 =================================  =========================================================  ===================================
 
 Case 3, an error in the first replayed flit after an escalated retrain, is
@@ -224,3 +228,7 @@ interface specification.
 9. A reset end that never gets a phase 0 flit through to its peer is caught
    only by an acknowledge range or init window fatal error at the reset end.
    No data is lost or duplicated, and the link recovers after two link resets.
+10. The init replay is preceded by a retry acknowledge carrying its first
+    number, exactly like a replay that answers a request, and no idle flit is
+    sent while a rewind is pending or a replay runs. Both models check the
+    second rule at every flit boundary.

@@ -1133,7 +1133,7 @@ without a test. Each now has one.
    * - Behaviour
      - Test
    * - Activation with a retry open and four tries used
-     - ``cov_activate_tries_max`` (a known issue, see below)
+     - ``cov_activate_tries_max``
    * - A flit with a reserved type and a good CRC, in each direction
      - ``cov_reserved_type``
    * - A link drop while an end retrains
@@ -1153,25 +1153,22 @@ without a test. Each now has one.
        ``CNT_RETRAIN``
      - ``cov_counter_saturation``, ``cov_retrain_link_drop``
    * - A ``FATAL_LOG.VALID`` clear in the cycle of a new fatal error
-     - ``cov_fatal_clear_ack_range``, ``cov_fatal_clear_meets_event`` (a
-       known issue, see below)
+     - ``cov_fatal_clear_ack_range``, ``cov_fatal_clear_meets_event``
 
-Two of these tests fail and are listed in ``dv/tests/known_issues.list``.
+Two of these tests failed when they were written, and both faults are fixed
+in the RTL (closure findings C1 and C2 in the design review table).
 
-``cov_activate_tries_max`` fails. After a link drop, the end that replays sends
-an idle flit carrying its next sequence number at the flit boundary of its
-activation cycle, ahead of the activation replay (seed 502: end A sends idle
-110 in cycle 2017, then replays from 78). The peer takes that idle as a lost
-flit in the replay. With four tries used it requests a retrain, which the clean
-replay that follows would have made unnecessary. Under the receive rules of the
-specification, the same idle makes a peer with fewer tries used send one more
-request, and makes a peer with no retry open start a retry.
+``cov_activate_tries_max`` failed because, after a link drop, the end that
+replays sent an idle flit carrying its next sequence number ahead of the
+activation replay (seed 502: end A sent idle 110 in cycle 2017, then replayed
+from 78). The peer took that idle as a lost flit in the replay and, with four
+tries used, requested a retrain. The init replay now goes out behind a retry
+acknowledge, and assertion ``a_idle_no_replay`` checks in every test that no
+idle is chosen while a rewind is pending or a replay runs.
 
-``cov_fatal_clear_meets_event`` fails on its first forged flit. End A answers a
-retry request for 110, outside its window (``wr_ptr`` 10), with a retry
-acknowledge carrying 110 (seed 510, cycle 967), and then declares fatal cause 2.
-The specification sends a retry acknowledge only for a request that passed the
-window check, so the reference model flags the acknowledge.
+``cov_fatal_clear_meets_event`` failed on its first forged flit, because end A
+answered a retry request outside its window with a retry acknowledge. Only a
+request that passes the window check is now acknowledged.
 ``cov_fatal_clear_ack_range`` runs the same register case with an acknowledge
 outside the outstanding range as the fatal error, and it reaches the cover
 point.

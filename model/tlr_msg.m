@@ -307,7 +307,7 @@ begin
     n.link := ACTIVE;
     n.fresh := false;
 
-    -- Rewind to the peer's expected number without a retry acknowledge.
+    -- Rewind to the peer's expected number behind a retry acknowledge.
     -- An acknowledge taken after the init flit can have passed that number,
     -- and then the replay starts at the acknowledge pointer.
     n.rewind_pending := true;
@@ -315,6 +315,8 @@ begin
     if seq_diff(n.peer_seq, seq_of(n.ackp)) > outstanding(i) then
       n.rewind_seq := seq_of(n.ackp);
     end;
+    n.ack_req := true;
+    n.ack_seq := n.rewind_seq;
 
     -- An open retry restarts its timer with the acknowledge taken as seen,
     -- because the init replay has no retry acknowledge to wait for.
@@ -578,6 +580,11 @@ begin
       n.sent_new := true;
 
     else
+      -- An idle names the next number to assign, so it must not go out
+      -- ahead of a replay
+      if n.rewind_pending | replaying(i) then
+        error "idle sent ahead of a replay";
+      end;
       stamp(i, f, IDLE, seq_of(n.wr));
       push(i, f);
     end;

@@ -204,6 +204,7 @@ begin
     wr := tag_add(wr, 1);
     rd := wr;
   else
+    assert !rewind_pending & !replay_active() "idle chosen ahead of a replay";
     next.source := SRC_IDLE;
   end;
 
@@ -365,6 +366,7 @@ ruleset ready: boolean; offered: boolean; event: event_t; offset: offset_t do
       active := true;
       rewind_pending := true;
       rewind_seq := tag_add(ackp, offset);
+      ack_req := true;
     else
     end;
 

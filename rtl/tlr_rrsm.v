@@ -101,9 +101,12 @@ module tlr_rrsm #(
   // Drive the arbiter straight from the verdict flop, bypassing the
   // pending registers, so the request and the rewind reach it in the
   // verdict cycle. Hold the rewind in the activation cycle because its
-  // target is chosen in the next one.
-  assign rrsm_ack_req = (active && ack_pending_reg) || request;
-  assign rrsm_ack_seq = request ? rx_seq : ack_seq_reg;
+  // target is chosen in the next one. The init replay gets a retry
+  // acknowledge like any other, so that its read latency is covered by a
+  // flit that tells the peer where the replay starts.
+  wire init_ack = active && init_target_reg;
+  assign rrsm_ack_req = (active && ack_pending_reg) || request || init_ack;
+  assign rrsm_ack_seq = request ? rx_seq : (init_target_reg ? init_target : ack_seq_reg);
   assign rewind_pending = rewind_pending_reg || start;
   assign rewind = active && tx_boundary && rewind_pending && !link_activate;
   assign rewind_seq = request ? rx_seq : (init_target_reg ? init_target : rewind_seq_reg);
@@ -133,8 +136,8 @@ module tlr_rrsm #(
 
   // Hold the sequence numbers
   always @(posedge clk) begin
-    if (request) begin
-      ack_seq_reg <= rx_seq;
+    if (request || init_target_reg) begin
+      ack_seq_reg <= rrsm_ack_seq;
     end
 
     if (asked) begin

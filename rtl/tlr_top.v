@@ -150,6 +150,7 @@ module tlr_top #(
       .m_phy_tx_valid(m_phy_tx_valid),
       .m_phy_tx_ready(m_phy_tx_ready),
       .link_state    (link_state),
+      .link_activate (link_activate),
       .init_fresh    (init_fresh),
       .init_phase    (init_phase),
       .lrsm_req      (lrsm_req),

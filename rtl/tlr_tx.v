@@ -25,6 +25,7 @@ module tlr_tx #(
 
     // Link state and init flit flags
     input wire [2:0] link_state,
+    input wire       link_activate,
     input wire       init_fresh,
     input wire       init_phase,
 
@@ -164,9 +165,13 @@ module tlr_tx #(
   wire head_free = !head_valid_reg || head_cut;
   wire drain_start = !link_active && !link_fatal && head_free && new_valid && new_first;
 
-  // Advance the head
+  // Advance the head. Nothing starts in the activation cycle, because the
+  // retry acknowledge of the init replay only gets its number in the next one.
+  // An idle there would carry the next number to assign, which the peer takes
+  // as a lost flit while the replay is still to come.
   wire head_to_out = head_valid_reg && head_sendable && !out_stall && (head_last || follow_valid);
-  wire boundary = link_open && !drain_start && (!head_valid_reg || (head_to_out && head_last));
+  wire head_done = head_to_out && head_last;
+  wire boundary = link_open && !drain_start && !link_activate && (!head_valid_reg || head_done);
   wire head_start = boundary || drain_start;
   wire head_follow = head_valid_reg && !head_last && follow_valid &&
       ((head_sendable && !out_stall) || head_drain);
@@ -251,7 +256,7 @@ module tlr_tx #(
   assign replay_pop = load_replay && (head_start || head_follow);
 
   // Predict the head for the ready flop
-  wire head_valid_next = head_start || head_follow || (head_valid_reg && !head_cut);
+  wire head_valid_next = head_start || head_follow || (head_valid_reg && !head_cut && !head_done);
   wire [BEAT_IDX_W-1:0] head_beat_next = head_start ? {BEAT_IDX_W{1'b0}} :
       (head_follow ? head_beat_reg + BEAT_ONE : head_beat_reg);
 

@@ -128,8 +128,14 @@ module tlr_rrsm_sva #(
   else $error("rrsm_ack_req held after it was chosen");
 
   a_ack_cause :
-  assert property (disable iff (!rst_n) run && !rrsm_ack_req |=> !rrsm_ack_req || request)
-  else $error("rrsm_ack_req rose with no retry request");
+  assert property (disable iff (!rst_n) run && !rrsm_ack_req |=> !rrsm_ack_req || request ||
+      init_own_reg)
+  else $error("rrsm_ack_req rose with no retry request or activation");
+
+  a_init_ack :
+  assert property (disable iff (!rst_n) run && active && init_choose |->
+      rrsm_ack_req && rrsm_ack_seq == init_target)
+  else $error("init replay without a retry acknowledge of its first number");
 
   // Rewind
   a_rewind_boundary :

@@ -18,6 +18,7 @@ module tlr_tx_sva #(
     input wire         m_phy_tx_ready,
 
     input wire [2:0] link_state,
+    input wire       link_activate,
 
     input wire lrsm_req,
     input wire rrsm_ack_req,
@@ -240,6 +241,25 @@ module tlr_tx_sva #(
   a_boundary_pulse :
   assert property (tx_boundary |=> !tx_boundary)
   else $error("boundary in two consecutive cycles");
+
+  a_activate_hold :
+  assert property (link_activate |-> !tx_boundary)
+  else $error("flit started in the activation cycle");
+
+  // An idle names the next number to assign, which is only true with no
+  // replay to come. A replay stopped at an uncorrectable flit has no more to
+  // send, and the link goes fatal behind it.
+  logic poison_seen_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset || !link_active) poison_seen_reg <= 1'b0;
+    else if (poison_sent) poison_seen_reg <= 1'b1;
+  end
+
+  a_idle_no_replay :
+  assert property (tx_boundary && link_active && tx_sel == SRC_IDLE |->
+      !rewind_pending && (!replay_active || poison_sent || poison_seen_reg))
+  else $error("idle flit chosen while a replay is pending or running");
 
   a_init_choice :
   assert property (tx_boundary && link_init |-> tx_sel == SRC_INIT)

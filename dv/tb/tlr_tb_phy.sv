@@ -42,6 +42,7 @@ module tlr_tb_phy (
   bit armed_b = 1'b1;
   int stall_left_a = 0;
   int stall_left_b = 0;
+  int hold_left_b = 0;
 
   initial begin
     string mode;
@@ -75,6 +76,12 @@ module tlr_tb_phy (
   task automatic link_drop(input int cycles);
     drop_left = cycles;
     drops++;
+  endtask
+
+  // Hold B's transmit ready low for a few cycles, which moves B's flit
+  // boundaries against A's
+  task automatic hold_tx_b(input int cycles);
+    hold_left_b = cycles;
   endtask
 
   function automatic bit ready_slot(int phase);
@@ -150,6 +157,10 @@ module tlr_tb_phy (
     end else begin
       tx_ready_a <= ready_slot(phase_a);
       tx_ready_b <= ready_slot(phase_b);
+    end
+    if (hold_left_b > 0) begin
+      hold_left_b--;
+      tx_ready_b <= 1'b0;
     end
   end
 

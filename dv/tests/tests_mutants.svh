@@ -13,6 +13,11 @@ task automatic test_drop_in_replay_waiting_flit();
     rounds++;
     wait_cycles(300 + $urandom_range(7));
 
+    // Move B's flit boundaries one cycle against A's, so that B's request
+    // meets every phase of A's boundaries over four rounds
+    u_phy.hold_tx_b(1);
+    wait_cycles(20);
+
     // Start a replay at A
     acks = watch_count[0][SIDE_TX][FLIT_RETRY_ACK];
     u_chan_ab.corrupt_next(FLIT_PROTOCOL, 1);
