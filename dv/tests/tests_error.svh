@@ -981,6 +981,499 @@ task automatic test_retrain_in_replay();
   expect_healthy("retrain during replay");
 endtask
 
+// Wait for an end to send its first flit other than an init flit again, and note the replay it
+// owes then, from the peer's expected number up to its own next number
+task automatic wait_init_replay(input int e, output int first_seq, output int next_seq);
+  int waited = 0;
+  while ((e ? active_b : active_a) && waited < 2000) begin
+    @(negedge clk);
+    waited++;
+  end
+  waited = 0;
+  while (!(e ? active_b : active_a) && waited < 40000) begin
+    @(negedge clk);
+    waited++;
+  end
+  first_seq = e ? int'(u_ref_a.rx_expected) : int'(u_ref_b.rx_expected);
+  next_seq  = e ? int'(u_ref_b.wr_ptr) : int'(u_ref_a.wr_ptr);
+  $display("[cycle %0d] end %s active again, replay owed from %0d up to %0d", cycle, end_name(e),
+           first_seq, next_seq);
+endtask
+
+// Print the flits other than init flits that an end sent since the watch started
+function automatic void print_sent_after_init(int e, int count);
+  int shown = 0;
+  bit init_seen = 1'b0;
+  for (int i = 0; i < case_tx_header[e].size() && shown < count; i++) begin
+    if (case_tx_header[e][i][3:0] == FLIT_INIT) begin
+      init_seen = 1'b1;
+      continue;
+    end
+    if (!init_seen) continue;
+    $display("[cycle %0d] end %s sent type %0d seq %0d ack %0d", case_tx_cycle[e][i], end_name(e),
+             case_tx_header[e][i][3:0], case_tx_header[e][i][11:4], case_tx_header[e][i][19:12]);
+    shown++;
+  end
+endfunction
+
+// Check what an end sent after its init exchange on a clean channel: no retry request, retry
+// acknowledges only for the replay's first number ahead of the replay, the owed flits once each
+// and in order ahead of the first new flit, and no protocol flit twice. Copies are counted only
+// until 192 numbers have been used, so that a long round cannot wrap the sequence numbers.
+function automatic void check_init_replay(int e, int first_seq, int next_seq, bit ack_wanted,
+                                          string what);
+  int acks_ahead;
+  int start = -1;
+  bit init_seen = 1'b0;
+  int owed;
+  int replayed = 0;
+  int fresh = 0;
+  int duplicates = 0;
+  int late_acks = 0;
+  int requests = 0;
+  string first_request = "";
+  string first_duplicate = "";
+  string first_late_ack = "";
+  string first_misorder = "";
+  bit replay_done;
+  int copies[256];
+  owed = (next_seq - first_seq) & 255;
+  replay_done = owed == 0;
+  acks_ahead = 0;
+  for (int s = 0; s < 256; s++) copies[s] = 0;
+
+  for (int i = 0; i < case_tx_header[e].size(); i++) begin
+    logic [31:0] header;
+    int seq;
+    longint sent;
+    header = case_tx_header[e][i];
+    seq = header[11:4];
+    sent = case_tx_cycle[e][i];
+    if (header[3:0] == FLIT_INIT) begin
+      init_seen = 1'b1;
+      if (start >= 0)
+        tb_fail($sformatf("%s: end %s sent an init flit in cycle %0d after it became active", what,
+                          end_name(e), sent));
+      continue;
+    end
+    if (!init_seen) continue;
+    if (start < 0) start = i;
+
+    case (header[3:0])
+      FLIT_RETRY_REQ: begin
+        if (requests == 0) first_request = $sformatf("for %0d in cycle %0d", seq, sent);
+        requests++;
+      end
+      FLIT_RETRY_ACK: begin
+        if (replayed == 0 && seq == first_seq) begin
+          acks_ahead++;
+        end else begin
+          if (late_acks == 0)
+            first_late_ack = $sformatf("for %0d in cycle %0d after %0d replayed flits", seq, sent,
+                                       replayed);
+          late_acks++;
+        end
+      end
+      FLIT_PROTOCOL: begin
+        if (replay_done && seq == ((next_seq + fresh) & 255)) fresh++;
+        if (owed + fresh < 192) begin
+          copies[seq]++;
+          if (copies[seq] > 1) begin
+            if (duplicates == 0) first_duplicate = $sformatf("%0d again in cycle %0d", seq, sent);
+            duplicates++;
+          end
+        end
+        if (!replay_done) begin
+          if (seq != ((first_seq + replayed) & 255) && first_misorder == "")
+            first_misorder = $sformatf(
+                "%0d in cycle %0d where replayed flit %0d was due",
+                seq,
+                sent,
+                (first_seq + replayed) & 255
+            );
+          replayed++;
+          replay_done = replayed >= owed;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  $display("%s: end %s replayed %0d of %0d flits from %0d after %0d retry acknowledges", what,
+           end_name(e), replayed, owed, first_seq, acks_ahead);
+  $display("%s: end %s sent %0d retry requests and %0d protocol flits twice", what, end_name(e),
+           requests, duplicates);
+  expect_that(start >= 0, $sformatf("%s: end %s sent nothing after its init flits", what,
+                                    end_name(e)));
+  expect_that(!ack_wanted || acks_ahead > 0, $sformatf(
+              "%s: end %s sent no retry acknowledge for %0d ahead of its replay", what, end_name(e),
+              first_seq));
+  expect_that(requests == 0, $sformatf(
+              "%s: end %s sent a retry request %s after a clean init exchange (%0d in all)",
+              what,
+              end_name(e),
+              first_request,
+              requests
+              ));
+  expect_that(first_misorder == "", $sformatf("%s: end %s sent flit %s", what, end_name(e),
+                                              first_misorder));
+  expect_that(replay_done, $sformatf("%s: end %s replayed %0d of the %0d flits from %0d", what,
+                                     end_name(e), replayed, owed, first_seq));
+  expect_that(late_acks == 0, $sformatf("%s: end %s sent a retry acknowledge %s (%0d in all)",
+                                        what, end_name(e), first_late_ack, late_acks));
+  expect_that(duplicates == 0, $sformatf("%s: end %s sent flit %s (%0d flits twice in all)",
+                                         what, end_name(e), first_duplicate, duplicates));
+endfunction
+
+// Flits outstanding both ways, then a link drop, a forced retrain or a drop with both windows
+// full. The init exchange runs over a clean channel, so no end may ask for a retry after it.
+localparam int INIT_EVENT_DROP = 0;
+localparam int INIT_EVENT_RETRAIN = 1;
+localparam int INIT_EVENT_FULL = 2;
+
+task automatic test_init_no_extra_retry(input int event_kind, input string name);
+  int rounds;
+  int first_seq[2];
+  int next_seq[2];
+  logic [31:0] replays[2];
+  logic [31:0] value;
+  int retrains[2];
+  int flits;
+  rounds = event_kind == INIT_EVENT_RETRAIN ? 2 : 3;
+  error_bring_up();
+  send_and_settle(20, 20);
+
+  for (int round = 0; round < rounds; round++) begin
+    int waited;
+    int seq;
+    int down;
+    retrains[0] = u_phy.retrains_a;
+    retrains[1] = u_phy.retrains_b;
+
+    // Keep both agents offering through the retry that leads to the retrain
+    flits = event_kind == INIT_EVENT_RETRAIN ? 400 : 160;
+    u_agent_a.start_random(flits, 1'b1);
+    u_agent_b.start_random(flits, 1'b1);
+    wait_cycles($urandom_range(500, 300));
+
+    // Drive the link out of active
+    case (event_kind)
+      INIT_EVENT_RETRAIN: begin
+        seq = (u_ref_a.wr_ptr + 2) & 255;
+        $display("[cycle %0d] %s round %0d: corrupt five copies of flit %0d to B", cycle, name,
+                 round, seq);
+        u_chan_ab.corrupt_seq_copies(seq, 5);
+        waited = 0;
+        while (!u_b.phy_retrain_req && waited < 20000) begin
+          @(negedge clk);
+          waited++;
+        end
+        expect_that(u_b.phy_retrain_req, $sformatf("%s: B did not retrain", name));
+        u_chan_ab.corrupt_seq_left  = 0;
+        u_chan_ab.corrupt_seq_value = -1;
+        $display("[cycle %0d] %s round %0d: B retrains, A holds %0d and B %0d unacknowledged",
+                 cycle, name, round, u_ref_a.outstanding(), u_ref_b.outstanding());
+      end
+      default: begin
+        if (event_kind == INIT_EVENT_FULL) begin
+          waited = 0;
+          while (!(u_ref_a.window_stalled && u_ref_b.window_stalled) && waited < 20000) begin
+            @(negedge clk);
+            waited++;
+          end
+          expect_that(u_ref_a.window_stalled && u_ref_b.window_stalled, $sformatf(
+                      "%s: both windows never full with the packers waiting", name));
+        end
+        down = $urandom_range(300, 20);
+        $display("[cycle %0d] %s round %0d: link drop for %0d cycles", cycle, name, round, down);
+        $display("[cycle %0d] %s round %0d: A holds %0d and B %0d unacknowledged", cycle, name,
+                 round, u_ref_a.outstanding(), u_ref_b.outstanding());
+        u_phy.link_drop(down);
+      end
+    endcase
+    case_watch_start();
+
+    // Note the replay each end owes when it turns active again
+    fork
+      wait_init_replay(0, first_seq[0], next_seq[0]);
+      wait_init_replay(1, first_seq[1], next_seq[1]);
+      begin
+        reg_read(0, ADDR_CNT_REPLAY, replays[0]);
+        reg_read(1, ADDR_CNT_REPLAY, replays[1]);
+      end
+    join
+    wait_quiet_delivery(30000);
+    wait_cycles(400);
+
+    // Check both ends against the replay each owed
+    for (int e = 0; e < 2; e++) begin
+      string what;
+      what = $sformatf("%s round %0d", name, round);
+      expect_that(next_seq[e] != first_seq[e], $sformatf(
+                  "%s: end %s owed no replay, so the round proves nothing", what, end_name(e)));
+      print_sent_after_init(e, 4);
+      check_init_replay(e, first_seq[e], next_seq[e], 1'b0, what);
+      reg_expect(e, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, replays[e] + 1,
+                 {what, ": one replay at activation"});
+    end
+    expect_that(u_phy.retrains_a == retrains[0] && u_phy.retrains_b == retrains[1] +
+                    (event_kind == INIT_EVENT_RETRAIN), $sformatf(
+                "%s round %0d: %0d and %0d retrains, %0d and %0d expected",
+                name,
+                round,
+                u_phy.retrains_a - retrains[0],
+                u_phy.retrains_b - retrains[1],
+                0,
+                event_kind == INIT_EVENT_RETRAIN
+                ));
+  end
+
+  // Count the retries: none after a drop, one closed per forced retrain
+  reg_expect(0, ADDR_CNT_CRC, 32'hFFFF_FFFF, 0, "no retry at A");
+  reg_expect(1, ADDR_CNT_CRC, 32'hFFFF_FFFF, event_kind == INIT_EVENT_RETRAIN ? rounds : 0,
+             "one retry per forced retrain at B");
+  reg_expect(0, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain at A");
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, event_kind == INIT_EVENT_RETRAIN ? rounds : 0,
+             "only the forced retrains at B");
+  for (int e = 0; e < 2; e++) begin
+    reg_read(e, ADDR_LINK_STATUS, value);
+    expect_that(!value[3], $sformatf("%s: end %s still has a retry open", name, end_name(e)));
+  end
+  expect_healthy(name);
+endtask
+
+// Count the cycles up to the first beat of A's next retry request, leaving out those in which
+// A's PHY holds a beat, and tell whether A's window is full with its packer waiting then
+task automatic time_request_at_a(input int limit, output int span, output bit window_held);
+  span = 0;
+  window_held = 1'b0;
+  while (span <= limit) begin
+    @(negedge clk);
+    if (u_a.m_phy_tx_valid && u_a.m_phy_tx_ready && u_a.m_phy_tx_sof &&
+        u_a.m_phy_tx_data[3:0] == FLIT_RETRY_REQ) begin
+      span++;
+      window_held = u_ref_a.outstanding() == WINDOW && u_a.s_tx_valid && !u_a.s_tx_ready;
+      $display("[cycle %0d] A's retry request for %0d leaves, window %0d, s_tx %s", cycle,
+               u_a.m_phy_tx_data[11:4], u_ref_a.outstanding(), window_held ? "waiting" : "moving");
+      return;
+    end
+    if (!(u_a.m_phy_tx_valid && !u_a.m_phy_tx_ready)) span++;
+  end
+endtask
+
+// Retry requests wanted while A's window stays full and A's packer waits, for hundreds of
+// cycles. B's acknowledges to A are held at the last one A heard, so A's window cannot drain.
+
+// Allow 3 cycles for the receive checks of the bad copy and then the 5 cycles of property P5
+localparam int REQUEST_BOUND = 8;
+
+task automatic test_request_window_held();
+  int rounds = 8;
+  int lost = 0;
+  bit lose;
+  int held;
+  int span;
+  int reissue_span;
+  int lapse;
+  int broken;
+  bit window_held;
+  bit holding;
+  longint first_request;
+  logic [31:0] value;
+  error_bring_up();
+  set_retry_timeout(400);
+  send_and_settle(20, 20);
+
+  filter_start(0);
+  filter_hold_ack[0] = u_ref_a.ack_seen;
+  $display("[cycle %0d] acknowledges to A held at %0d", cycle, u_ref_a.ack_seen);
+  u_agent_a.start_random(400, 1'b1);
+  u_agent_b.start_random(4000, 1'b1);
+  while (!u_ref_a.window_stalled) @(negedge clk);
+  $display("[cycle %0d] A's window full with its packer waiting", cycle);
+
+  // Count the cycles in which the window is not full with the packer waiting
+  broken  = 0;
+  holding = 1'b1;
+  fork
+    while (holding) begin
+      @(negedge clk);
+      if (holding && !(u_ref_a.outstanding() == WINDOW && u_a.s_tx_valid && !u_a.s_tx_ready))
+        broken++;
+    end
+  join_none
+
+  for (int round = 0; round < rounds; round++) begin
+    held = $urandom_range(800, 200);
+    lose = round % 3 == 2;
+    wait_cycles(held);
+    $display("[cycle %0d] round %0d: window full for %0d cycles, corrupt a flit to A", cycle,
+             round, held);
+    if (lose) begin
+      $display("[cycle %0d] round %0d: corrupt A's request as well", cycle, round);
+      u_chan_ab.corrupt_next(FLIT_RETRY_REQ, 1);
+      lost++;
+    end
+    u_chan_ba.corrupt_next(FLIT_PROTOCOL, 1);
+    while (!u_chan_ba.bad_copy) @(negedge clk);
+
+    // Time the request from the bad copy's last beat
+    time_request_at_a(200, span, window_held);
+    $display("[cycle %0d] round %0d: request %0d cycles after the bad copy", cycle, round, span);
+    expect_that(span <= REQUEST_BOUND, $sformatf(
+                "round %0d: retry request %0d cycles after the bad copy, bound %0d", round, span,
+                REQUEST_BOUND));
+    expect_that(window_held, $sformatf(
+                "round %0d: the request left without a full window and a waiting packer", round));
+
+    // Time the reissue of the lost request against the retry timeout
+    if (lose) begin
+      first_request = cycle;
+      time_request_at_a(600, reissue_span, window_held);
+      lapse = int'(cycle - first_request);
+      $display("[cycle %0d] round %0d: request sent again %0d cycles after the lost one", cycle,
+               round, lapse);
+      expect_that(lapse >= 400 && reissue_span <= 400 + REQUEST_BOUND, $sformatf(
+                  "round %0d: request sent again after %0d cycles (%0d counted), timeout 400",
+                  round, lapse, reissue_span));
+      expect_that(window_held, $sformatf(
+                  "round %0d: the second request left without a full window and a waiting packer",
+                  round));
+    end
+
+    // Wait for the retry to close
+    lapse = 0;
+    do begin
+      reg_read(0, ADDR_LINK_STATUS, value);
+      lapse++;
+    end while (value[3] && lapse < 1000);
+    expect_that(!value[3], $sformatf("round %0d: A's retry did not close", round));
+  end
+
+  // Let the acknowledges through and drain
+  holding = 1'b0;
+  $display("[cycle %0d] window held full in all but %0d cycles, acknowledges released", cycle,
+           broken);
+  expect_that(broken == 0, $sformatf(
+              "A's window was not full with the packer waiting in %0d cycles", broken));
+  filter_hold_ack[0] = -1;
+  wait_quiet_delivery(60000);
+  filter_stop(0);
+  expect_that(u_chan_ab.corrupted == lost && u_chan_ba.corrupted == rounds, $sformatf(
+              "%0d requests and %0d flits to A corrupted, %0d and %0d asked for",
+              u_chan_ab.corrupted, u_chan_ba.corrupted, lost, rounds));
+  $display("request with a full window: retry recovery max %0d cycles over %0d single errors",
+           recovery_clean_max, recovery_clean_samples);
+  single_recovery_max   = recovery_clean_max;
+  single_recovery_count = recovery_clean_samples;
+  expect_that(recovery_clean_samples == rounds - lost, $sformatf(
+              "%0d single-error recoveries measured, %0d expected", recovery_clean_samples,
+              rounds - lost));
+  expect_that(recovery_clean_max <= RECOVERY_TARGET, $sformatf(
+              "retry recovery %0d cycles over %0d", recovery_clean_max, RECOVERY_TARGET));
+  reg_expect(0, ADDR_CNT_CRC, 32'hFFFF_FFFF, rounds, "one corrected error per round");
+  reg_expect(0, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain");
+  expect_healthy("request with a full window");
+endtask
+
+// Count the flits other than init flits that have reached an end
+function automatic int heard_other(int e);
+  int count = 0;
+  for (int t = FLIT_PROTOCOL; t < FLIT_INIT; t++) count += watch_count[e][SIDE_RX][t];
+  return count;
+endfunction
+
+// A retry request that arrives in the cycle its receiver turns active. A hears one init flit
+// from B and none after it, so A becomes active on B's first flit other than an init flit,
+// which the filter turns into a retry request.
+task automatic test_request_at_activation();
+  int rounds = 3;
+  int seq;
+  int next;
+  int peer_seq;
+  int peer_next;
+  int placed;
+  int inits;
+  int others;
+  int requests;
+  int phase1_index;
+  longint arrival;
+  longint phase1_cycle;
+  string what;
+  error_bring_up();
+  send_and_settle(20, 20);
+
+  for (int round = 0; round < rounds; round++) begin
+    int flits;
+    flits = 4 + 12 * round;
+
+    // Leave flits from A unacknowledged at the drop, with nothing outstanding at B
+    u_agent_a.start_random(flits, 1'b1);
+    while (u_agent_a.to_send > 0 || tx_valid_a) @(negedge clk);
+    wait_cycles(4);
+    $display("[cycle %0d] round %0d: link drop with %0d flits of A unacknowledged", cycle, round,
+             u_ref_a.outstanding());
+    u_phy.link_drop(100);
+    wait_cycles(8);
+    case_watch_start();
+    seq = u_ref_b.rx_expected;
+    next = u_ref_a.wr_ptr;
+    peer_seq = u_ref_a.rx_expected;
+    peer_next = u_ref_b.wr_ptr;
+    inits = watch_count[0][SIDE_RX][FLIT_INIT];
+    others = heard_other(0);
+    requests = watch_count[0][SIDE_RX][FLIT_RETRY_REQ];
+
+    // Pass B's first init flit to A and drop the rest. Arm the drop a cycle after that flit's
+    // first beat, which the channel has taken by then, so that it does not hit the flit itself.
+    while (!(u_b.m_phy_tx_valid && u_b.m_phy_tx_ready && u_b.m_phy_tx_sof &&
+             u_b.m_phy_tx_data[3:0] == FLIT_INIT))
+    @(negedge clk);
+    @(negedge clk);
+    u_chan_ba.drop_next(FLIT_INIT, 100000);
+
+    // Turn B's first idle into a retry request for the first flit A owes
+    filter_start(0);
+    placed = filter_replaced[0];
+    forge(0, control_flit(FLIT_RETRY_REQ, seq, seq - 1, u_ref_b.delivered_any));
+    wait_forged(0, placed + 1, 5000);
+    while (watch_count[0][SIDE_RX][FLIT_RETRY_REQ] == requests) @(negedge clk);
+    arrival = watch_last_cycle[0][SIDE_RX][FLIT_RETRY_REQ];
+    u_chan_ba.drop_next(FLIT_INIT, 0);
+
+    // Check that A had sent a whole phase 1 init flit and heard nothing else from B. The flit
+    // after the phase 1 flit has started only once the phase 1 flit is out.
+    phase1_index = -1;
+    for (int i = 0; i < case_tx_header[0].size() && phase1_index < 0; i++)
+    if (case_tx_header[0][i][3:0] == FLIT_INIT && case_tx_header[0][i][22]) phase1_index = i;
+    phase1_cycle = -1;
+    if (phase1_index >= 0 && phase1_index + 1 < case_tx_header[0].size())
+      phase1_cycle = case_tx_cycle[0][phase1_index+1];
+    $display("[cycle %0d] round %0d: request for %0d reached A after %0d init flit", arrival,
+             round, seq, watch_count[0][SIDE_RX][FLIT_INIT] - inits);
+    $display("[cycle %0d] round %0d: A's phase 1 init flit was out", phase1_cycle, round);
+    expect_that(watch_count[0][SIDE_RX][FLIT_INIT] == inits + 1 && heard_other(0) == others + 1 &&
+                phase1_cycle >= 0 && phase1_cycle < arrival, $sformatf(
+                "round %0d: A was not waiting for its activation when the request came", round));
+
+    wait_state(0, STATE_ACTIVE, 5000, "A after the request");
+    wait_state(1, STATE_ACTIVE, 5000, "B after the exchange");
+    wait_quiet_delivery(20000);
+    wait_cycles(400);
+    filter_stop(0);
+
+    // Check the answer: a retry acknowledge for the request ahead of one replay, no request
+    print_sent_after_init(0, 6);
+    print_sent_after_init(1, 4);
+    what = $sformatf("request at activation round %0d", round);
+    check_init_replay(0, seq, next, 1'b1, what);
+    check_init_replay(1, peer_seq, peer_next, 1'b0, what);
+  end
+  reg_expect(0, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain at A");
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain at B");
+  expect_healthy("request at activation");
+endtask
+
 string error_request = "";
 int error_test = 0;
 bit error_finished = 1'b0;
@@ -1010,6 +1503,11 @@ task automatic run_error(input string name, output bit found);
     "err_retrain_fatal": error_test = 20;
     "err_drop_in_replay": error_test = 21;
     "err_retrain_in_replay": error_test = 22;
+    "err_init_no_extra_retry_drop": error_test = 23;
+    "err_init_no_extra_retry_retrain": error_test = 24;
+    "err_init_no_extra_retry_full": error_test = 25;
+    "err_request_window_held": error_test = 26;
+    "err_request_at_activation": error_test = 27;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -1147,5 +1645,35 @@ end
 initial begin
   wait (error_test == 22);
   test_retrain_in_replay();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 23);
+  test_init_no_extra_retry(INIT_EVENT_DROP, error_request);
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 24);
+  test_init_no_extra_retry(INIT_EVENT_RETRAIN, error_request);
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 25);
+  test_init_no_extra_retry(INIT_EVENT_FULL, error_request);
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 26);
+  test_request_window_held();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 27);
+  test_request_at_activation();
   error_finished = 1'b1;
 end
