@@ -227,9 +227,9 @@ with its seed from the test lists.
      - 4595
 
 The P5 run was made with a bound of 12 cycles, before the bound was tightened
-to 5, and fired at 13. No test of the suite holds a retry request behind a full
-window for more than a few cycles, so that case is covered only by the
-``end_reach`` witness.
+to 5, and fired at 13. ``err_request_window_held`` keeps end A's window full
+with its packer waiting for its whole run, so ``a_p5_retry_bound`` also watches
+requests and timeout reissues made in that state in simulation.
 
 What is not proven
 ------------------

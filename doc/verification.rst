@@ -128,7 +128,8 @@ Features
      - Cover points
    * - Init exchange, bring-up and activation replay
      - ``bring_up``, ``case_phase1_after_activate``,
-       ``case_link_drop_first_bringup_a`` to ``_c``
+       ``case_link_drop_first_bringup_a`` to ``_c``,
+       ``err_init_no_extra_retry_drop``, ``_retrain`` and ``_full``
      - ``tlr_init_sva`` (``a_activate_*``, ``a_phase_rise``)
      - ``c_src_init``, ``c_down_to_init``, ``c_init_to_active``,
        ``c_rewind_at_activate``
@@ -170,7 +171,8 @@ Features
        ``c_activate_tries_max``, ``c_lrsm_fatal``
    * - Link drop and retrain keeping the buffered flits
      - ``err_drop_in_replay``, ``err_retrain_in_replay``,
-       ``cov_retrain_link_drop``
+       ``cov_retrain_link_drop``, ``err_init_no_extra_retry_drop``,
+       ``_retrain`` and ``_full``
      - ``a_link_down``, ``a_retrain_exit``, ``a_drain_first``
      - ``c_*_to_down``, ``c_retrain_to_init``, ``c_tx_cut_flit``,
        ``c_tx_drain_new``
@@ -301,7 +303,7 @@ events*) is checked as below.
      - none
      - ``a_fatal_lowest`` (in every test)
    * - A retry request and the init exchange's rewind in the same cycle
-     - none
+     - ``err_request_at_activation`` (the request completes the exchange)
      - ``a_rewind_seq`` (in every test)
    * - A retry request arriving while a replay is running
      - ``err_request_in_replay``, ``err_repeated_requests``
@@ -409,8 +411,64 @@ Corner cases of the requirements
      - ``err_ecc_double``, ``csr_ecc_double``
      - ``c_ecc_uncorrectable_replay``, ``c_poison_sent``
    * - A retry request with the window full and the agent stalled
-     - ``cov_request_full_window`` (150-cycle channel)
-     - ``c_req_window_full_stalled``
+     - ``cov_request_full_window`` (150-cycle channel),
+       ``err_request_window_held`` (window held full for the whole test)
+     - ``c_req_window_full_stalled``, ``a_p5_retry_bound``
+
+Init replay and held requests
+-----------------------------
+
+The ``err_init_no_extra_retry`` tests check that an init exchange over a clean
+channel leaves nothing to retry. Both agents offer at full rate, so flits are
+outstanding both ways when the link leaves active. ``_drop`` drops the link for
+20 to 300 cycles, ``_retrain`` corrupts five copies of one flit from A so that
+B retrains, and ``_full`` drops the link at a 150-cycle channel once both
+windows are full with the packers waiting. Each test runs three rounds, or two
+for ``_retrain``. When an end sends its first flit other than an init flit, the
+test takes the peer's expected number and the end's next number from the
+reference models. Over the rest of the round it then fails on any of these:
+
+- a retry request from either end;
+- a retry acknowledge that carries another number than the replay's first, or
+  that follows a replayed flit;
+- owed flits that are not replayed once each and in order ahead of the first
+  new flit, or a protocol flit sent twice;
+- ``CNT_REPLAY`` growing by other than one at either end;
+- a retrain other than the forced one, a retry left open, or ``CNT_CRC`` other
+  than one per forced retrain.
+
+``err_request_window_held`` rewrites the acknowledges on their way to end A to
+the last one A heard, so A's window stays full with its packer waiting for the
+whole test, which a monitor checks in every cycle. In each of eight rounds it
+waits 200 to 800 cycles and corrupts a flit to A. A's retry request must leave
+within 8 cycles of the bad copy's last beat, not counting cycles in which A's
+PHY holds a beat (3 cycles for the receive checks and the 5 cycles of property
+P5), while the window is still full and the packer still waits. In rounds 2
+and 5 the request is corrupted as well, and the second request must follow the
+first after at least the retry timeout (400 cycles here) and at most 8 cycles
+more. The single-error recoveries are held to 168 cycles, and the acknowledges
+are released at the end so that every flit is delivered.
+
+``err_request_at_activation`` makes a retry request the flit that completes
+end A's init exchange. After a link drop with flits of A outstanding, the
+channel passes B's first init flit to A and drops the rest, and the receive
+filter turns B's first idle flit into a request for the first flit that A
+owes. The test checks from the ports that A had sent a phase 1 init flit and
+had heard nothing else from B, so A turns active in the cycle the request
+arrives. A must send a retry acknowledge for that number ahead of a single
+replay, and neither end may send a request.
+
+On the RTL of this state every run of the ``err_init_no_extra_retry`` tests
+and of ``err_request_at_activation`` fails, because of closure finding C1. The
+end that replays sends one or two idle flits carrying its next number ahead of
+its replay, the peer asks for the replay again, and the outstanding flits are
+sent twice. ``err_request_at_activation`` also sees no retry acknowledge for
+the request that made A active, only the init replay from the same number.
+These tests are not in ``dv/tests/known_issues.list``, so ``make test`` fails
+until C1 is fixed.
+``err_request_window_held`` passes on seeds 181 to 183, with 24 requests 3 to
+7 cycles after the bad copy and six second requests 401 to 404 cycles after a
+lost one.
 
 Formal properties
 -----------------
@@ -1190,9 +1248,12 @@ These rules of the specification have no test that reaches them and no cover
 point. Where the table of simultaneous events names an assertion, that
 assertion checks the rule in every test if the case occurs.
 
-- A retry request and the init exchange's rewind in the same cycle. The request
-  would have to arrive in the first active cycle, which the flit timing of the
-  directed tests does not produce.
+- A retry request that arrives in the first active cycle after another flit
+  has made the end active. An end turns active either on the checks of a
+  received flit, and the next flit's checks end at least four cycles later, or
+  on sending its own phase 1 flit, while the peer is still in init and sends
+  no request. Only a request that completes the exchange itself meets the
+  activation, and ``err_request_at_activation`` runs that case.
 - An APB write of 1 to an injection bit in the cycle the block clears it. The
   clear follows the flit boundary choice, whose cycle a test cannot place ahead
   of time from the ports.

@@ -152,7 +152,12 @@ not done.
   retrains (closure finding C1, `soak` seed 1005, and the failing test
   `cov_activate_tries_max`, listed in `dv/tests/known_issues.list`). Delivery
   stays exactly once and in order. A fix that leaves the slot empty passed the
-  Murphi models but broke four directed tests, and was not kept.
+  Murphi models but broke four directed tests, and was not kept. The tests
+  `err_init_no_extra_retry_drop`, `_retrain` and `_full` and
+  `err_request_at_activation` fail on every seed because of C1. They are not
+  in `dv/tests/known_issues.list`, so `make test` fails until C1 is fixed.
+- A retry request that completes the init exchange gets no retry acknowledge,
+  only the init replay from the same number (`err_request_at_activation`).
 - `make pnr` does not pass: `tlr_rx` (32,421 cells) has not been routed to the
   end after two runs. The first stopped in clock tree synthesis at the buffer
   limit, with port delays taken from the ideal clock edge. The second was
@@ -162,11 +167,11 @@ not done.
   failing) is not proved: the pair harness cannot reach the needed depth in
   time. P1 (exactly once and in order) is proved only to 36 cycles, and P2 and
   P5 are bounded proofs because induction did not converge.
-- No simulation test holds a retry request behind a full window for more than a
-  few cycles. Only the formal witness `end_reach` covers that case.
-- No test reaches a retry request in the cycle of the activation rewind, an
-  injection bit written in the cycle the block clears it, or several events or
-  fatal causes in one cycle. Assertions check these cases if they occur.
+- A retry request meets the activation rewind in a test only when the request
+  itself completes the init exchange (`err_request_at_activation`). No test
+  reaches an injection bit written in the cycle the block clears it, or several
+  events or fatal causes in one cycle. Assertions check these cases if they
+  occur.
 - Mutant M31 is waived: it changes `m_phy_tx_sof` only while `m_phy_tx_valid`
   is low, where the specification defines no value.
 - `.ci/run` was not timed on two cores. From the CPU time of its steps on eight
@@ -199,4 +204,4 @@ This state is not release 1.0. Lint, elab, test, coverage, formal and mutants
 run in CI, and `make gls` passes, but `make pnr` does not yet pass, because
 `tlr_rx` has not been routed to the end. The known issues above
 hold no data corruption or hang found by the tests, the models or the proofs,
-but closure finding C1 leaves a failing test, and property P6 is not proved.
+but closure finding C1 leaves five failing tests, and property P6 is not proved.
