@@ -315,8 +315,10 @@ At each flit boundary the next flit is chosen in this order:
    new flit may be taken;
 #. idle flit.
 
-A replayed flit is sent exactly as stored, with its original type and sequence
-number, a current acknowledge and a fresh CRC.
+No idle flit is sent while a replay is pending or running, because its
+``seq`` would name a flit that the peer has yet to receive. A replayed flit is
+sent exactly as stored, with its original type and sequence number, a current
+acknowledge and a fresh CRC.
 
 Receive interface
 -----------------

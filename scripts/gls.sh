@@ -151,6 +151,7 @@ run_tests() {
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -Wno-TIMESCALEMOD --x-initial unique --x-assign unique -O2 --output-split-cfuncs 2000 \
+      +define+TLR_NETLIST \
       --top-module tlr_tb -f dv/gls/tb_gls.f "$tb_copy" "$flat" \
       -LDFLAGS -lz --Mdir "$obj" -o tlr_tb -j "${BUILD_JOBS:-2}" >"$build/tb/build.log" 2>&1; then
     tail -n 20 "$build/tb/build.log"

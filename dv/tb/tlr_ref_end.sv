@@ -106,6 +106,7 @@ module tlr_ref_end #(
   bit sent_replay = 1'b0;
   bit zeroed_flit_done = 1'b0;
   bit [7:0] replay_next = '0;
+  bit replay_open = 1'b0;
   longint new_sent = 0;
   longint replayed = 0;
 
@@ -186,6 +187,7 @@ module tlr_ref_end #(
     ack_seen = 8'hff;
     accepted_since_clear = 0;
     first_unsent = '0;
+    replay_open = 1'b0;
     sent_in_flit = 1'b0;
     sent_zeroed = 1'b0;
     zeroed_flit_done = 1'b0;
@@ -287,16 +289,21 @@ module tlr_ref_end #(
         if (seq == first_unsent) begin
           first_unsent = first_unsent + 1;
           new_sent++;
+          replay_open = 1'b0;
         end else if (int'(8'(seq - first_unsent)) < WINDOW) begin
           fail($sformatf("protocol flit seq %0d sent ahead of unsent seq %0d", seq, first_unsent));
         end else begin
           replayed++;
           replay_next = seq + 8'd1;
+          if (replay_next == first_unsent) replay_open = 1'b0;
         end
       end
       TYPE_IDLE: begin
         if (int'(8'(wr_ptr - seq)) > STAMP_SLACK)
           fail($sformatf("idle flit seq %0d, next to assign %0d", seq, wr_ptr));
+        if (replay_open)
+          fail($sformatf("idle flit seq %0d sent before the replay reached %0d (next to replay %0d)",
+                         seq, first_unsent, replay_next));
       end
       TYPE_RETRY_REQ: begin
         if (int'(8'(rx_expected - seq)) > 1)
@@ -306,6 +313,7 @@ module tlr_ref_end #(
       end
       TYPE_RETRY_ACK: begin
         replay_next = seq;
+        replay_open = seq != first_unsent;
         if (int'(8'(wr_ptr - seq)) > WINDOW)
           fail($sformatf("retry acknowledge for %0d outside the window (wr_ptr %0d)", seq, wr_ptr));
       end
@@ -366,8 +374,12 @@ module tlr_ref_end #(
         sent_replay = sent_type == TYPE_PROTOCOL && is_replay(sent_seq);
         check_header(header);
       end
-      if (sent_type == TYPE_INIT) active = 1'b0;
-      else if (sent_type >= TYPE_PROTOCOL && sent_type < TYPE_INIT) active = 1'b1;
+      if (sent_type == TYPE_INIT) begin
+        active = 1'b0;
+        replay_open = 1'b0;
+      end else if (sent_type >= TYPE_PROTOCOL && sent_type < TYPE_INIT) begin
+        active = 1'b1;
+      end
     end else if (!sent_in_flit) begin
       fail("m_phy_tx beat without a start mark where a flit must begin");
       return;

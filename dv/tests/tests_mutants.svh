@@ -1,5 +1,15 @@
 // Tests aimed at faults that other tests let through
 
+// Look for a first beat of A that waits in the skid behind a replay. The
+// synthesized netlist keeps no register names, so its build never finds one.
+function automatic bit first_beat_behind_replay();
+`ifdef TLR_NETLIST
+  return 1'b0;
+`else
+  return u_a.u_tx.skid_valid_reg && u_a.u_tx.skid_first_reg && u_a.replay_active;
+`endif
+endfunction
+
 // Link drop during a replay while a new first beat waits in the skid, so that
 // the drained flit is written with the replay still pending
 task automatic test_drop_in_replay_waiting_flit();
@@ -24,7 +34,7 @@ task automatic test_drop_in_replay_waiting_flit();
     wait_flits(0, SIDE_TX, FLIT_RETRY_ACK, acks + 1, 1000, "the retry acknowledge");
 
     // Drop the link only when a first beat was caught by the rewind
-    if (!(u_a.u_tx.skid_valid_reg && u_a.u_tx.skid_first_reg && u_a.replay_active)) continue;
+    if (!first_beat_behind_replay()) continue;
     caught++;
     $display("[cycle %0d] round %0d: first beat waits behind the replay, drop the link", cycle,
              rounds);
