@@ -11,7 +11,7 @@ reach: mode bmc
 reach: depth 36
 reach: expect fail
 recovery: mode bmc
-recovery: depth 36
+recovery: depth 40
 recovery: expect fail
 
 [engines]
