@@ -9,14 +9,17 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 
 # Task, .sby file, kind, properties. A reach task passes when it finds its
 # witness trace, which shows that the bounded tasks beside it are not vacuous.
+# The quiet-channel tasks take longest, so they start first.
 tasks=(
+  "quiet_bmc    tlr_fv_quiet.sby bounded    P6 delivery within 48 cycles of a quiet channel"
+  "quiet_reach  tlr_fv_quiet.sby reach      P6 flit accepted while failing, delivered after a retry"
   "rbuf_prove   tlr_fv_rbuf.sby  induction  P3 acknowledge covers the freed entries"
   "end_window   tlr_fv_end.sby   induction  P4 at most WINDOW outstanding"
   "end_retry    tlr_fv_end.sby   bounded    P5 retry request leaves within 5 cycles"
   "end_reach    tlr_fv_end.sby   reach      P5 request leaves with window full and s_tx stalled"
   "rx_bmc       tlr_fv_rx.sby    bounded    P2 m_rx only after CRC and sequence checks"
   "rx_reach     tlr_fv_rx.sby    reach      P2 delivery after a bad flit"
-  "pair_bmc     tlr_fv_pair.sby  bounded    P1 exactly once in order, P3 acknowledged only if delivered, P6 (too shallow)"
+  "pair_bmc     tlr_fv_pair.sby  bounded    P1 exactly once in order, P3 acknowledged only if delivered"
   "pair_reach   tlr_fv_pair.sby  reach      P1 deliveries at both ends"
   "pair_recovery tlr_fv_pair.sby reach      P1 delivery after a retry that succeeded"
 )
