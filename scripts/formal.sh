@@ -12,7 +12,7 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 # The quiet-channel tasks take longest, so they start first.
 tasks=(
   "quiet_bmc    tlr_fv_quiet.sby bounded    P6 delivery within 48 cycles of a quiet channel"
-  "quiet_reach  tlr_fv_quiet.sby reach      P6 flit accepted while failing, delivered after a retry"
+  "quiet_reach  tlr_fv_quiet.sby reach      P6 flit accepted while failing, delivered from a replay"
   "rbuf_prove   tlr_fv_rbuf.sby  induction  P3 acknowledge covers the freed entries"
   "end_window   tlr_fv_end.sby   induction  P4 at most WINDOW outstanding"
   "end_retry    tlr_fv_end.sby   bounded    P5 retry request leaves within 5 cycles"
