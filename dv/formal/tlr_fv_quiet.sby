@@ -3,6 +3,8 @@ bmc
 reach
 
 [options]
+# Both ends are active at step 19 and quiet from step 31 at the latest. Depth
+# 85 holds the 48-cycle bound and 4 cycles for a later activation.
 timeout 900
 bmc: mode bmc
 bmc: depth 85
