@@ -2,12 +2,16 @@ Formal proofs
 =============
 
 SymbiYosys proves the retry properties of Turangi-LLR on the reduced build
-(``SEQ_W = 4``, ``WINDOW = 4``). Four harnesses in ``dv/formal`` drive the RTL
-as it is. The receive harness holds ``tlr_rx`` alone, the buffer harness holds
+(``SEQ_W = 4``, ``WINDOW = 4``). Five harnesses in ``dv/formal`` drive the RTL.
+The receive harness holds ``tlr_rx`` alone, the buffer harness holds
 ``tlr_rbuf`` alone, the end harness holds one ``tlr_top`` whose peer sends
 flits with any header, good or corrupted, and the pair harness holds two
 ``tlr_top`` instances back to back through a channel that can drop or corrupt
-any flit in either direction.
+any flit in either direction. The quiet harness holds the same pair, lets the
+channel fail only for a short period after the link comes up and then keeps it
+quiet. It replaces the CRC and ECC units and the SRAM macros with small models
+(see below), so that the proof reaches the delivery bound. The other harnesses
+use every RTL unit as it is.
 
 Every property is also written as concurrent SVA and runs in every simulation
 of ``make test``. ``dv/checkers/tlr_props_sva.sv`` is bound to ``tlr_top`` and
@@ -64,8 +68,8 @@ Properties
      - ``a_p5_retry_bound``
    * - P6. Once the channel is quiet, every accepted flit is delivered within
        48 cycles.
-     - pair
-     - not proven
+     - quiet
+     - bounded, depth 85, after at most 12 failing cycles
      - ``a_p6_delivery``
 
 P1 checks a tag that each accepted flit carries in byte 4, so a lost,
@@ -83,6 +87,44 @@ first beat of the retry request on ``m_phy_tx``. PHY stall cycles are not
 counted. A request that the retry machine withdraws before it is chosen, on
 success or when the init replay takes its place at activation, stops the count.
 The bound is tight, because a bound of 4 fails.
+
+P6 measures the age of the oldest flit that end A has accepted and end B has
+not yet delivered, counting only quiet cycles. A flit accepted before the
+channel turned quiet is therefore owed from the first quiet cycle, and a later
+flit from its acceptance. Each delivery on B's ``m_rx`` must carry the sequence
+number of the next flit owed, so the count of deliveries stands for the oldest
+flit. The task also asserts that neither end turns fatal.
+
+In the quiet harness both ends come up through the init exchange with no
+fault. From the first cycle in which both are active, the channel may drop or
+corrupt any flit in either direction and the PHY may stall either end, for at
+most 12 cycles. The solver also chooses whether the failing period ends
+sooner. After it, the channel is quiet for good. Only end A's packer offers
+flits. The harness is symmetric, so the same proof holds for B to A with A's
+packer idle.
+
+The ends become active at step 19, so the channel is quiet from step 31 at the
+latest. At depth 85 every trace holds at least 53 quiet cycles, which covers
+the bound of 48 for every flit accepted before step 36. The assertion
+``p6_horizon`` checks that every trace has more than 48 quiet cycles at its last
+step, so a later activation fails the task instead of weakening it. The depth
+leaves 4 cycles (one flit) for the activation to move.
+
+The reach task ``quiet_reach`` finds a flit that A accepts in the failing
+period, that B finds missing in the quiet period and that B delivers from A's
+replay at step 46.
+
+The quiet tasks run ``abc scorr; dc2; bmc3 -c``. ABC first merges the
+registers that are equivalent in every reachable state, which leaves 737 of the
+4,659 register bits, and then unrolls with the CaDiCaL solver.
+
+The longest wait found is 44 cycles, so the bound of 48 has a margin of 4
+cycles. With a bound of 43 the task fails at step 76. In that trace end B's
+retry request is lost in the failing period, B waits ``RETRY_TIMEOUT`` before
+it asks again, A replays four flits, and the third of them, accepted early in
+the quiet period, reaches B's ``m_rx`` 44 cycles after it was accepted. A
+run with a bound of 44 passed every step up to 78 and was then stopped, so no
+wait longer than 44 cycles ends within that depth.
 
 Environment and abstractions
 ----------------------------
@@ -110,6 +152,27 @@ These are the assumptions and abstractions under which the proofs hold.
 - The pair is reset once at the start. The link stays up, ``phy_retrain_done``
   comes only while the end requests a retrain, the PHY can stall either end in
   any cycle, and the channel has no delay.
+- The quiet harness has the pair harness's channel, reset, APB programming and
+  zero start values. Its packers send flits with a zero payload, and only end
+  A's packer offers. Faults, stalls and a delayed ``phy_retrain_done`` are
+  allowed only in the failing period (at most 12 cycles from the first cycle
+  in which both ends are active). Outside it ``phy_retrain_done`` answers a
+  retrain request in the same cycle.
+- The quiet harness replaces ``tlr_crc32_beat`` with a constant. Both ends use
+  the same function, and every frame that a receiver completes is one whole
+  flit as it was sent, because the channel drops whole flits and a flit cut
+  short never completes a frame. Every CRC verdict is therefore the same as
+  with the real CRC, and a corrupted flit still fails, because the channel
+  inverts a bit of its CRC field. The real CRC logic is covered by P2.
+- The quiet harness replaces the SEC-DED encoder with one that writes zero
+  check bits and the decoder with a pass-through that raises no flag. Nothing
+  upsets a stored word in the harness, and ``p6_no_injection`` asserts that no
+  ECC injection is requested, so a correct decoder would return the stored
+  data with both flags low.
+- The quiet harness's SRAM model keeps only the first beat of each of the four
+  flits of a window, and its low 40 bits. It asserts that the other three beats
+  of every flit and every check bit are written as zero, and that no access
+  falls outside the 16 words.
 
 Results
 -------
@@ -123,66 +186,81 @@ Results
      - Result
      - 8 cores, 3 jobs (s)
      - 2 cores, 2 jobs (s)
+   * - ``quiet_bmc``
+     - bounded
+     - 85
+     - PASS
+     - 568
+     - 491
+   * - ``quiet_reach``
+     - reach
+     - 85
+     - REACHED
+     - 27
+     - 18
    * - ``rbuf_prove``
      - induction
      - unbounded
      - PASS
-     - 9
-     - 4
+     - 3
+     - 2
    * - ``end_window``
      - induction
      - unbounded
      - PASS
-     - 285
-     - 56
+     - 51
+     - 73
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 189
-     - 97
+     - 99
+     - 60
    * - ``end_reach``
      - reach
      - 40
      - REACHED
-     - 96
-     - 45
+     - 34
+     - 27
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 103
-     - 61
+     - 34
+     - 32
    * - ``rx_reach``
      - reach
      - 24
      - REACHED
-     - 12
-     - 8
+     - 4
+     - 5
    * - ``pair_bmc``
      - bounded
      - 36
      - PASS
-     - 217
-     - 135
+     - 111
+     - 81
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 188
-     - 105
+     - 83
+     - 57
    * - ``pair_recovery``
      - reach
      - 36
      - REACHED
-     - 152
-     - 85
+     - 58
+     - 52
 
-The whole of ``make formal`` took 437 s with three jobs on the eight-core
-project machine and 330 s under ``taskset -c 0,1``, which gives two jobs. The
-machine was shared with other work during both runs, so the times are longer
-than on an idle machine and vary from run to run. Three jobs rather than
-``nproc`` were used on the eight-core machine because it was shared.
+The whole of ``make formal`` took 568 s with three jobs on the eight-core
+project machine and 491 s under ``taskset -c 0,1``, which gives two jobs. Both
+times are those of ``quiet_bmc``, which starts first and ends last. The machine
+was shared with other work during both runs (load average 15 to 20), so the
+times are longer than on an idle machine and vary from run to run. Three jobs
+rather than ``nproc`` were used on the eight-core machine because it was
+shared. The time limit of 900 s left ``quiet_bmc`` at least 330 s to spare
+in both runs. The other tasks were timed in the same two runs.
 
 Checking the SVA twins
 ----------------------
@@ -234,12 +312,34 @@ window for more than a few cycles, so that case is covered only by the
 What is not proven
 ------------------
 
-P6 is not proven. The two ends need about 30 cycles to finish the init exchange
-and deliver a first flit, so a trace that holds a quiet period of 48 cycles
-after a delivered flit is longer than the depth that the pair harness reaches
-within the time limit. The bound of 48 cycles was never reached by a run, so
-it is the harness's value and not a measured one. In simulation the twin
-``a_p6_delivery`` checks a looser bound that allows for the channel delay.
+P6 is proven only in part. ``quiet_bmc`` shows that after a failing period of
+at most 12 cycles that starts once both ends are active, every flit is
+delivered within 48 quiet cycles, for every flit that A accepts before step 36,
+with B's packer idle. The end-to-end property stays unproven in these cases:
+
+- A failing period longer than 12 cycles. A retrain normally follows four
+  failed requests of one retry, which take longer than that, so the delivery
+  time after a retrain, a non-fresh init exchange or an ``INIT_TIMEOUT`` is not
+  bounded by this proof.
+- Faults during the first init exchange, before both ends are active. The pair
+  harness covers them for P1, but not for P6.
+- Both packers offering at once. The same task with B's packer offering (with
+  the constant CRC, but the real ECC units and the pair harness's SRAM model)
+  had reached only step 72 of 85 after 445 s, and would not finish within the
+  time limit. End B's control flits, idle flits and retries still run in the
+  task, and only its own protocol flits and their replays are left out.
+- Flits accepted at step 36 or later, whose 48 cycles do not fit in the depth.
+- Any depth beyond 85, and so any failing period that ends later than 12
+  cycles after activation. ``abc pdr`` on the same model was stopped after
+  about four minutes without a result.
+
+In simulation the twin ``a_p6_delivery`` checks a looser bound that allows for
+the channel delay, in every test and with every kind of fault.
+
+The CRC, ECC and SRAM models, B's idle packer and the engine bring the task
+within the time limit. With the real units and the default ``abc bmc3``
+solver, the first form of the task needed about 30 s for each step beyond
+step 45.
 
 P1 holds for every trace of 36 cycles from reset, which covers the init
 exchange and the first flits in each direction, with faults at any point. The
