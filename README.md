@@ -70,8 +70,11 @@ invocation, so the test lists are simulated once), `make formal` and
 `make mutants`. One run of `.ci/run` on a clean clone with an empty HOME took
 19 minutes after the package installation on the 8-core machine (lint and elab
 6 s, test and coverage 559 s, formal 87 s, mutants 491 s). Its time on two
-cores has not been measured. `make elab`, `make synth`, `make pnr` and `make gls` read the
-flow and its macro files from the OpenROAD-flow-scripts installation named by
+cores has not been measured. The quiet-channel proof of P6 was added after that
+run. `make formal` with it took 568 s with three jobs on the 8-core machine and
+491 s under `taskset -c 0,1`, both with other work running beside it.
+`make elab`, `make synth`, `make pnr` and `make gls` read the flow and its macro
+files from the OpenROAD-flow-scripts installation named by
 `FLOW_HOME`. The tests need Verilator 5.052 and zlib (`zlib1g-dev`), and
 `make mutants` uses `ccache` when it is installed.
 
@@ -93,7 +96,7 @@ fails a test that misses one.
 | Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (630 of 630 lines) | `make coverage` |
 | Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (304 of 304 arms) | `make coverage` |
 | Cover points of the test plan | all hit | 80 of 80 | `make coverage` |
-| Proofs at `SEQ_W=4`, `WINDOW=4` | every task passes | 9 of 9 tasks pass in 87 s: P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P1 bounded at 36 cycles, P6 not proved | `make formal` |
+| Proofs at `SEQ_W=4`, `WINDOW=4` | every task passes | 9 of 9 tasks pass in 87 s: P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P1 bounded at 36 cycles, P6 not proved. With the quiet-channel tasks added later, 11 of 11 pass in 568 s (three jobs, outside `.ci/run`), and P6 is bounded at 85 cycles after at most 12 failing cycles | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 3 proved equivalent (M11, M26, M30), 1 waived (M31), none surviving, in 491 s | `make mutants` |
 | Cells after synthesis, ASAP7 | none set | 65,016 (65,012 standard cells, 4 macros) | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +210 ps | `make synth` |
@@ -158,10 +161,14 @@ not done.
   limit, with port delays taken from the ideal clock edge. The second was
   stopped in detailed routing for lack of time. Its best figures, after global
   routing, are +397 ps setup and +2.5 ps hold over both corners.
-- Property P6 of `make formal` (delivery within a bound once the channel stops
-  failing) is not proved: the pair harness cannot reach the needed depth in
-  time. P1 (exactly once and in order) is proved only to 36 cycles, and P2 and
-  P5 are bounded proofs because induction did not converge.
+- Property P6 of `make formal` (delivery within 48 cycles once the channel
+  stops failing) is proved only in part: by the quiet-channel harness, bounded
+  at 85 cycles, for a failing period of at most 12 cycles after the link comes
+  up, with one packer offering. Longer failing periods, after which a retry
+  can run out of tries and retrain, faults during the first init exchange and
+  both packers offering at once are not covered (`doc/formal.rst`). P1 (exactly
+  once and in order) is proved only to 36 cycles, and P2 and P5 are bounded
+  proofs because induction did not converge.
 - No simulation test holds a retry request behind a full window for more than a
   few cycles. Only the formal witness `end_reach` covers that case.
 - No test reaches a retry request in the cycle of the activation rewind, an
@@ -199,4 +206,5 @@ This state is not release 1.0. Lint, elab, test, coverage, formal and mutants
 run in CI, and `make gls` passes, but `make pnr` does not yet pass, because
 `tlr_rx` has not been routed to the end. The known issues above
 hold no data corruption or hang found by the tests, the models or the proofs,
-but closure finding C1 leaves a failing test, and property P6 is not proved.
+but closure finding C1 leaves a failing test, and property P6 is proved only
+for a failing period of at most 12 cycles.
