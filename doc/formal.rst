@@ -119,7 +119,9 @@ registers that are equivalent in every reachable state, which leaves 737 of the
 4,659 register bits, and then unrolls with the CaDiCaL solver.
 
 The longest wait found is 44 cycles, so the bound of 48 has a margin of 4
-cycles. With a bound of 43 the task fails at step 76. In that trace end B's
+cycles. These runs used an earlier form of the task, with a tag in each payload
+and without the sequence check, which does not change what the ends do. With a
+bound of 43 it fails at step 76. In that trace end B's
 retry request is lost in the failing period, B waits ``RETRY_TIMEOUT`` before
 it asks again, A replays four flits, and the third of them, accepted early in
 the quiet period, reaches B's ``m_rx`` 44 cycles after it was accepted. A
