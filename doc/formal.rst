@@ -331,9 +331,8 @@ with B's packer idle. The end-to-end property stays unproven in these cases:
   time limit. End B's control flits, idle flits and retries still run in the
   task, and only its own protocol flits and their replays are left out.
 - Flits accepted at step 36 or later, whose 48 cycles do not fit in the depth.
-- Any depth beyond 85, and so any failing period that ends later than 12
-  cycles after activation. ``abc pdr`` on the same model was stopped after
-  about four minutes without a result.
+- Delivery without a bound on the depth. ``abc pdr`` on an earlier form of
+  the same model was stopped after about four minutes without a result.
 
 In simulation the twin ``a_p6_delivery`` checks a looser bound that allows for
 the channel delay, in every test and with every kind of fault.
