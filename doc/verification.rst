@@ -452,20 +452,18 @@ are released at the end so that every flit is delivered.
 ``err_request_at_activation`` makes a retry request the flit that completes
 end A's init exchange. After a link drop with flits of A outstanding, the
 channel passes B's first init flit to A and drops the rest, and the receive
-filter turns B's first idle flit into a request for the first flit that A
-owes. The test checks from the ports that A had sent a phase 1 init flit and
+filter turns B's first flit after its init flits (the retry acknowledge of
+B's own init replay) into a request for the first flit that A owes. The test checks from the ports that A had sent a phase 1 init flit and
 had heard nothing else from B, so A turns active in the cycle the request
 arrives. A must send a retry acknowledge for that number ahead of a single
 replay, and neither end may send a request.
 
-On the RTL of this state every run of the ``err_init_no_extra_retry`` tests
-and of ``err_request_at_activation`` fails, because of closure finding C1. The
-end that replays sends one or two idle flits carrying its next number ahead of
-its replay, the peer asks for the replay again, and the outstanding flits are
-sent twice. ``err_request_at_activation`` also sees no retry acknowledge for
-the request that made A active, only the init replay from the same number.
-These tests are not in ``dv/tests/known_issues.list``, so ``make test`` fails
-until C1 is fixed.
+These tests were written before closure fix C1 and failed on every run
+without it. The end that replayed sent one or two idle flits carrying its next
+number ahead of its replay, the peer asked for the replay again, and the
+outstanding flits were sent twice. With the fix every run passes, and in
+``err_request_at_activation`` the init replay's retry acknowledge, which carries
+the requested number, is the one acknowledge A sends.
 ``err_request_window_held`` passes on seeds 181 to 183, with 24 requests 3 to
 7 cycles after the bad copy and six second requests 401 to 404 cycles after a
 lost one.

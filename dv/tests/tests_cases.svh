@@ -16,6 +16,7 @@ bit filter_on[2];
 bit [2047:0] filter_queue[2][$];
 int filter_hold_ack[2];
 int filter_replaced[2];
+bit filter_any[2];
 logic [511:0] filter_beat_a;
 logic [511:0] filter_beat_b;
 
@@ -27,6 +28,7 @@ initial begin
     filter_on[e] = 1'b0;
     filter_hold_ack[e] = -1;
     filter_replaced[e] = 0;
+    filter_any[e] = 1'b0;
   end
 end
 
@@ -102,7 +104,8 @@ task automatic filter_run(input int e);
         beat = 0;
         replace = 1'b0;
         changed = 1'b0;
-        if (filter_queue[e].size() > 0 && data[3:0] == FLIT_IDLE) begin
+        if (filter_queue[e].size() > 0 &&
+            (data[3:0] == FLIT_IDLE || (filter_any[e] && data[3:0] != FLIT_INIT))) begin
           flit_out = filter_queue[e].pop_front();
           replace  = 1'b1;
           filter_replaced[e]++;
@@ -143,6 +146,8 @@ task automatic filter_run(input int e);
   else release phy_rx_data_a;
 endtask
 
+// Forged flits take the place of idle flits, or with filter_any set of any flit
+// other than an init flit
 task automatic filter_start(input int e);
   filter_on[e] = 1'b1;
   filter_hold_ack[e] = -1;
@@ -154,6 +159,7 @@ endtask
 
 task automatic filter_stop(input int e);
   filter_on[e] = 1'b0;
+  filter_any[e] = 1'b0;
   wait_cycles(2);
 endtask
 

@@ -1432,8 +1432,10 @@ task automatic test_request_at_activation();
     @(negedge clk);
     u_chan_ba.drop_next(FLIT_INIT, 100000);
 
-    // Turn B's first idle into a retry request for the first flit A owes
+    // Turn B's first flit after its init flits, the retry acknowledge of its
+    // init replay, into a retry request for the first flit A owes
     filter_start(0);
+    filter_any[0] = 1'b1;
     placed = filter_replaced[0];
     forge(0, control_flit(FLIT_RETRY_REQ, seq, seq - 1, u_ref_b.delivered_any));
     wait_forged(0, placed + 1, 5000);

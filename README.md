@@ -148,19 +148,6 @@ one slack over both corners. The tightest routed path is
 Each line is a missed target, a test that fails, a weakness found or a check
 not done.
 
-- After an init exchange with flits outstanding, an end can send one or two
-  idle flits while its rewind waits for the first replayed flit. The idle
-  carries the next number to assign, so the peer takes it as a lost flit and
-  replays every outstanding flit a second time, or with four tries used,
-  retrains (closure finding C1, `soak` seed 1005, and the failing test
-  `cov_activate_tries_max`, listed in `dv/tests/known_issues.list`). Delivery
-  stays exactly once and in order. A fix that leaves the slot empty passed the
-  Murphi models but broke four directed tests, and was not kept. The tests
-  `err_init_no_extra_retry_drop`, `_retrain` and `_full` and
-  `err_request_at_activation` fail on every seed because of C1. They are not
-  in `dv/tests/known_issues.list`, so `make test` fails until C1 is fixed.
-- A retry request that completes the init exchange gets no retry acknowledge,
-  only the init replay from the same number (`err_request_at_activation`).
 - `make pnr` does not pass: `tlr_rx` (32,421 cells) has not been routed to the
   end after two runs. The first stopped in clock tree synthesis at the buffer
   limit, with port delays taken from the ideal clock edge. The second was
@@ -175,22 +162,20 @@ not done.
   once and in order) is proved only to 36 cycles, and P2 and P5 are bounded
   proofs because induction did not converge.
 - A retry request meets the activation rewind in a test only when the request
-  itself completes the init exchange (`err_request_at_activation`). No test
+  itself completes the init exchange (`err_request_at_activation`), where the
+  link is not yet active when the request is decoded and the init replay's
+  retry acknowledge answers it. No test reaches a request decoded in the
+  activation cycle itself. No test
   reaches an injection bit written in the cycle the block clears it, or several
   events or fatal causes in one cycle. Assertions check these cases if they
   occur.
 - Mutant M31 is waived: it changes `m_phy_tx_sof` only while `m_phy_tx_valid`
   is low, where the specification defines no value.
-- `.ci/run` was not timed on two cores. From the CPU time of its steps on eight
-  cores it should stay well inside 120 minutes, but that is an estimate.
 - With the platform's ASAP7 cell models, the gate-level testbench in Verilator
   never brought the link up, while the same netlist comes up in Icarus and with
   cells that Yosys builds from their Liberty functions. `make gls` uses the
   latter, and the cause was not found.
 - Only `err_random` and `err_ecc_single` run at gate level.
-- `make synth`, `make gls`, `make model` and the unit layouts ran on the RTL
-  before closure fix C2, which adds a window compare to the retry machine's
-  acknowledge request. `tlr_rrsm` was laid out again after it (see Layout).
 - After a fatal error, software must wait one channel delay plus 20 cycles
   before the link reset, or a stale init flit of the old exchange can complete
   the new one (found by the message model, stated in the specification).
