@@ -120,7 +120,10 @@ registers that are equivalent in every reachable state, which leaves 737 of the
 
 The longest wait found is 44 cycles, so the bound of 48 has a margin of 4
 cycles. These runs used an earlier form of the task, with a tag in each payload
-and without the sequence check, which does not change what the ends do. With a
+and without the sequence check, which does not change what the ends do, and
+the RTL before the init replay got its retry acknowledge, which starts the
+first flit after activation one cycle later. The margin was not measured again
+on the present RTL, on which the task passes at the bound of 48. With a
 bound of 43 it fails at step 76. In that trace end B's
 retry request is lost in the failing period, B waits ``RETRY_TIMEOUT`` before
 it asks again, A replays four flits, and the third of them, accepted early in
@@ -186,83 +189,83 @@ Results
      - Kind
      - Depth
      - Result
-     - 8 cores, 3 jobs (s)
+     - 8 cores, 8 jobs (s)
      - 2 cores, 2 jobs (s)
    * - ``quiet_bmc``
      - bounded
      - 85
      - PASS
-     - 568
+     - 435
      - 491
    * - ``quiet_reach``
      - reach
      - 85
      - REACHED
-     - 27
+     - 37
      - 18
    * - ``rbuf_prove``
      - induction
      - unbounded
      - PASS
-     - 3
+     - 6
      - 2
    * - ``end_window``
      - induction
      - unbounded
      - PASS
-     - 51
+     - 63
      - 73
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 99
+     - 98
      - 60
    * - ``end_reach``
      - reach
      - 40
      - REACHED
-     - 34
+     - 58
      - 27
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 34
+     - 71
      - 32
    * - ``rx_reach``
      - reach
      - 24
      - REACHED
-     - 4
+     - 7
      - 5
    * - ``pair_bmc``
      - bounded
      - 36
      - PASS
-     - 111
+     - 128
      - 81
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 83
+     - 101
      - 57
    * - ``pair_recovery``
      - reach
-     - 36
+     - 40
      - REACHED
-     - 58
-     - 52
+     - 103
+     - 52 (depth 36)
 
-The whole of ``make formal`` took 568 s with three jobs on the eight-core
-project machine and 491 s under ``taskset -c 0,1``, which gives two jobs. Both
-times are those of ``quiet_bmc``, which starts first and ends last. The machine
-was shared with other work during both runs (load average 15 to 20), so the
-times are longer than on an idle machine and vary from run to run. Three jobs
-rather than ``nproc`` were used on the eight-core machine because it was
-shared. The time limit of 900 s left ``quiet_bmc`` at least 330 s to spare
-in both runs. The other tasks were timed in the same two runs.
+The eight-core column is the ``make formal`` step of one run of ``.ci/run`` on
+this repository, which took 435 s in all, the time of ``quiet_bmc``, which
+starts first and ends last. The two-core column was measured under
+``taskset -c 0,1`` on the RTL before the init replay got its retry
+acknowledge, when ``pair_recovery`` ran at depth 36, and took 491 s in all.
+Layout runs shared the machine during both runs, so the times are longer than
+on an idle machine and vary from run to run. The time limit of 900 s left
+``quiet_bmc`` at least 400 s to spare in both.
 
 Checking the SVA twins
 ----------------------

@@ -523,43 +523,43 @@ direction.
      - 2, 0, 2
      - none, gaps up to 12
      - 20,000
-     - 130 (52)
+     - 134 (61)
    * - 1002
      - 64, 64
      - 1, 0, 1
      - random, gaps up to 11
      - 21,000
-     - 165 (46)
+     - 165 (45)
    * - 1003
      - 80, 3
      - 2, 0, 1
      - pattern, gaps up to 10
      - 24,000
-     - 117 (52)
+     - 117 (56)
    * - 1004
      - 72, 53
      - 1, 2, 1
      - burst, gaps up to 14
      - 20,000
-     - 161 (34)
+     - 161 (27)
    * - 1005
      - 64, 64
      - 1, 2, 0
      - pattern, always offering
      - 22,000
-     - 159 (39)
+     - 160 (32)
    * - 1006
      - 53, 91
      - 0, 2, 1
      - pattern, gaps up to 9
      - 20,000
-     - 176 (40)
+     - 176 (39)
    * - 1007
      - 27, 73
      - 1, 0, 1
      - none, always offering
      - 24,000
-     - 130 (36)
+     - 130 (23)
    * - 1008
      - 64, 64
      - 2, 1, 4
@@ -577,31 +577,31 @@ direction.
      - 2, 0, 1
      - burst, always offering
      - 24,000
-     - 146 (57)
+     - 145 (53)
    * - 1011
      - 64, 64
      - 2, 2, 0
      - pattern, gaps up to 5
      - 20,000
-     - 156 (16)
+     - 156 (26)
    * - 1012
      - 6, 24
      - 2, 2, 3
      - none, always offering
      - 24,000
-     - 62 (23)
+     - 62 (25)
    * - 1013
      - 82, 93
      - 2, 2, 4
      - none, gaps up to 3
      - 23,000
-     - 206 (54)
+     - 206 (50)
    * - 1014
      - 64, 64
      - 2, 2, 1
      - pattern, always offering
      - 21,000
-     - 156 (47)
+     - 156 (51)
    * - 1015
      - 86, 44
      - 1, 0, 2
@@ -613,31 +613,31 @@ direction.
      - 2, 2, 3
      - none, gaps up to 2
      - 24,000
-     - 170 (47)
+     - 170 (46)
    * - 1017
      - 64, 64
      - 0, 1, 0
      - random, gaps up to 4
      - 20,000
-     - 163 (25)
+     - 162 (24)
    * - 1018
      - 54, 45
      - 1, 1, 4
      - none, gaps up to 6
      - 20,000
-     - 130 (52)
+     - 130 (49)
    * - 1019
      - 41, 37
      - 1, 1, 2
      - burst, gaps up to 10
      - 23,000
-     - 112 (52)
+     - 112 (49)
    * - 1020
      - 64, 64
      - 1, 2, 4
      - none, gaps up to 16
      - 22,000
-     - 158 (32)
+     - 158 (33)
 
 The recovery figures of seeds with a channel longer than 64 cycles are above
 168 cycles, as two channel delays plus 40 cycles allow, and are not checked
@@ -650,7 +650,8 @@ Cover points
 Cover points are SVA ``cover property`` statements in the bound checkers, so
 each counts once per instance that reaches it. ``make coverage`` adds the hits
 of both ends and both benches, fails on any point that was not hit, and fails
-on a point declared in a checker that left no record.
+on a point declared in a checker that left no record. The hits below are those
+of the ``make coverage`` run of ``.ci/run`` on this repository.
 
 .. list-table::
    :header-rows: 1
@@ -664,37 +665,37 @@ on a point declared in a checker that left no record.
    * - ``c_src_init``
      - ``tlr_tx_sva``
      - An init flit chosen at a flit boundary in init
-     - 21,726
+     - 36,400
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_src_retry_req``
      - ``tlr_tx_sva``
      - A retry request chosen
-     - 373
+     - 2,230
      - ``case_idle_retry_quiet``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 46 more
    * - ``c_src_retry_ack``
      - ``tlr_tx_sva``
      - A retry acknowledge chosen
-     - 358
+     - 2,737
      - ``case_ack_during_replay``, ``case_idle_retry_quiet``, ``case_init_timeout`` and 41 more
    * - ``c_src_replay``
      - ``tlr_tx_sva``
      - A replayed flit chosen
-     - 7,366
+     - 61,941
      - ``case_ack_during_replay``, ``case_init_timeout``, ``case_link_drop_mid_flit`` and 36 more
    * - ``c_src_new``
      - ``tlr_tx_sva``
      - A new flit from ``s_tx`` chosen
-     - 75,087
+     - 1,378,796
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 65 more
    * - ``c_src_idle``
      - ``tlr_tx_sva``
      - An idle flit chosen
-     - 135,253
+     - 399,334
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_req_window_full_stalled``
      - ``tlr_tx_sva``
      - A retry request chosen while the window is full and ``s_tx`` holds a beat that is not taken
-     - 3
+     - 34
      - ``cov_request_full_window``
    * - ``c_crc_injected_new``
      - ``tlr_tx_sva``
@@ -714,32 +715,32 @@ on a point declared in a checker that left no record.
    * - ``c_tx_stray_beat``
      - ``tlr_tx_sva``
      - An unmarked ``s_tx`` beat dropped where a first beat is due
-     - 83
+     - 84
      - ``case_reset_one_end``, ``rst_first_cycle``, ``rst_link_reset`` and 3 more
    * - ``c_tx_cut_flit``
      - ``tlr_tx_sva``
      - A flit on ``m_phy_tx`` cut short by a link state change
-     - 79
+     - 220
      - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a`` and 27 more
    * - ``c_tx_drain_new``
      - ``tlr_tx_sva``
      - Beats of a new flit written to the buffer after the link left active
-     - 56
+     - 308
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``err_drop_in_bring_up`` and 2 more
    * - ``c_rx_cut_flit``
      - ``tlr_rx_sva``
      - A start mark inside a received flit (framing error)
-     - 105
+     - 122
      - ``case_link_drop_first_bringup_a``, ``case_link_drop_first_bringup_c``, ``case_link_drop_mid_flit`` and 20 more
    * - ``c_rx_stray_beat``
      - ``tlr_rx_sva``
      - An unmarked received beat where a first beat is due (framing error)
-     - 8
+     - 9
      - ``framing_cut``
    * - ``c_rx_bad_crc``
      - ``tlr_rx_sva``
      - A received flit with a bad CRC
-     - 300
+     - 2,230
      - ``case_idle_retry_quiet``, ``case_replay_error_after_retrain``, ``case_request_after_delivery`` and 31 more
    * - ``c_rx_reserved_type``
      - ``tlr_rx_sva``
@@ -749,52 +750,52 @@ on a point declared in a checker that left no record.
    * - ``c_rx_corrupt_retry_req``
      - ``tlr_rx_sva``
      - A received retry request with a bad CRC
-     - 4
+     - 15
      - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_request``
    * - ``c_rx_corrupt_retry_ack``
      - ``tlr_rx_sva``
      - A received retry acknowledge with a bad CRC
-     - 8
+     - 10
      - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_ack`` and 1 more
    * - ``c_rx_duplicate``
      - ``tlr_rx_sva``
      - A good duplicate protocol flit discarded
-     - 643
+     - 5,613
      - ``case_ack_during_replay``, ``case_init_timeout``, ``case_link_drop_mid_flit`` and 13 more
    * - ``c_rx_lost``
      - ``tlr_rx_sva``
      - A lost flit detected
-     - 9,043
+     - 61,289
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain`` and 32 more
    * - ``c_rx_idle_match``
      - ``tlr_rx_sva``
      - A good idle flit carrying the expected number
-     - 128,009
+     - 382,187
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_retry_success``
      - ``tlr_lrsm_sva``
      - A retry closed by delivery or a matching idle
-     - 298
+     - 2,042
      - ``case_idle_retry_quiet``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 35 more
    * - ``c_bad_before_ack``
      - ``tlr_lrsm_sva``
      - A failure counted while the retry acknowledge is awaited
-     - 9,042
+     - 61,328
      - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``case_reset_skips_phase0`` and 34 more
    * - ``c_replay_hit``
      - ``tlr_lrsm_sva``
      - A failure in the replay after the retry acknowledge (error in a replayed flit)
-     - 60
+     - 197
      - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 10 more
    * - ``c_timeout_reissue``
      - ``tlr_lrsm_sva``
      - A retry request reissued on timeout
-     - 15
+     - 23
      - ``err_corrupt_request``, ``err_repeated_requests``, ``err_spurious_request``
    * - ``c_retrain_after_four_tries``
      - ``tlr_lrsm_sva``
      - A retrain requested after four tries
-     - 10
+     - 44
      - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_retrain_link_drop`` and 5 more
    * - ``c_retrain_init_timeout``
      - ``tlr_lrsm_sva``
@@ -809,17 +810,17 @@ on a point declared in a checker that left no record.
    * - ``c_lrsm_fatal``
      - ``tlr_lrsm_sva``
      - A retry that failed after two retrains
-     - 1
+     - 2
      - ``err_retrain_fatal``
    * - ``c_request_served``
      - ``tlr_rrsm_sva``
      - A retry request received in active
-     - 358
+     - 2,201
      - ``case_ack_during_replay``, ``case_idle_retry_quiet``, ``case_init_timeout`` and 41 more
    * - ``c_rewind_at_activate``
      - ``tlr_rrsm_sva``
      - An activation replay from the peer's expected number
-     - 270
+     - 534
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_rewind_target_passed``
      - ``tlr_rrsm_sva``
@@ -829,7 +830,7 @@ on a point declared in a checker that left no record.
    * - ``c_req_window_error``
      - ``tlr_rrsm_sva``
      - A retry request outside the window
-     - 3
+     - 8
      - ``case_link_drop_bringup_after_link_reset``, ``cov_fatal_clear_meets_event``
    * - ``c_init_window_error``
      - ``tlr_rrsm_sva``
@@ -839,22 +840,22 @@ on a point declared in a checker that left no record.
    * - ``c_window_full``
      - ``tlr_rbuf_sva``
      - The window full
-     - 125,554
+     - 165,725
      - ``cov_request_full_window``, ``err_ack_wrap``, ``err_corrupt_request`` and 3 more
    * - ``c_ack_wrap_full``
      - ``tlr_rbuf_sva``
      - An acknowledge that wraps past the top of the sequence space with the window full
-     - 753
+     - 762
      - ``cov_request_full_window``, ``one_way``, ``window`` and 1 more
    * - ``c_ack_in_replay``
      - ``tlr_rbuf_sva``
      - An acknowledge that frees entries during a replay
-     - 1,947
+     - 6,339
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``cov_activate_tries_max`` and 22 more
    * - ``c_rewind_in_replay``
      - ``tlr_rbuf_sva``
      - A rewind while a replay runs
-     - 387
+     - 437
      - ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 7 more
    * - ``c_ecc_inject_single``
      - ``tlr_rbuf_sva``
@@ -869,27 +870,27 @@ on a point declared in a checker that left no record.
    * - ``c_ecc_corrected_replay``
      - ``tlr_rbuf_sva``
      - A single-bit upset corrected during a replay
-     - 330
+     - 364
      - ``case_link_drop_bringup_after_link_reset``, ``cov_fatal_clear_meets_event``, ``csr_counters`` and 2 more
    * - ``c_ecc_uncorrectable_replay``
      - ``tlr_rbuf_sva``
      - A double-bit upset read during a replay
-     - 67
+     - 64
      - ``case_link_drop_bringup_after_link_reset``, ``cov_counter_saturation``, ``cov_fatal_clear_meets_event`` and 5 more
    * - ``c_fifo_full``
      - ``tlr_fifo_sva``
      - The replay FIFO full
-     - 4,092
+     - 15,595
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain`` and 10 more
    * - ``c_down_to_init``
      - ``tlr_init_sva``
      - Link state down to init
-     - 265
+     - 495
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_init_to_active``
      - ``tlr_init_sva``
      - Link state init to active
-     - 272
+     - 536
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_init_to_down``
      - ``tlr_init_sva``
@@ -914,22 +915,22 @@ on a point declared in a checker that left no record.
    * - ``c_active_to_down``
      - ``tlr_init_sva``
      - Link state active to down
-     - 45
+     - 185
      - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_b`` and 15 more
    * - ``c_active_to_retrain``
      - ``tlr_init_sva``
      - Link state active to retrain
-     - 10
+     - 44
      - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_retrain_link_drop`` and 5 more
    * - ``c_active_to_fatal``
      - ``tlr_init_sva``
      - Link state active to fatal
-     - 38
+     - 50
      - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 15 more
    * - ``c_retrain_to_init``
      - ``tlr_init_sva``
      - Link state retrain to init
-     - 11
+     - 45
      - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 5 more
    * - ``c_retrain_to_down``
      - ``tlr_init_sva``
@@ -939,17 +940,17 @@ on a point declared in a checker that left no record.
    * - ``c_fatal_to_down``
      - ``tlr_init_sva``
      - Link state fatal to down (link reset)
-     - 32
+     - 44
      - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 11 more
    * - ``c_fatal_retry_exhausted``
      - ``tlr_init_sva``
      - Fatal cause 1
-     - 1
+     - 2
      - ``err_retrain_fatal``
    * - ``c_fatal_req_window``
      - ``tlr_init_sva``
      - Fatal cause 2
-     - 3
+     - 8
      - ``case_link_drop_bringup_after_link_reset``, ``cov_fatal_clear_meets_event``
    * - ``c_fatal_ack_range``
      - ``tlr_init_sva``
@@ -964,7 +965,7 @@ on a point declared in a checker that left no record.
    * - ``c_fatal_peer_reset``
      - ``tlr_init_sva``
      - Fatal cause 5
-     - 21
+     - 27
      - ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init``, ``case_reset_one_end`` and 10 more
    * - ``c_fatal_ecc``
      - ``tlr_init_sva``
@@ -979,7 +980,7 @@ on a point declared in a checker that left no record.
    * - ``c_active_ignores_phase1``
      - ``tlr_init_sva``
      - A phase 1 init flit ignored by an active end
-     - 4,477
+     - 9,158
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_active_phase0_restart``
      - ``tlr_init_sva``
@@ -999,7 +1000,7 @@ on a point declared in a checker that left no record.
    * - ``c_replay_count_saturated``
      - ``tlr_csr_sva``
      - ``CNT_REPLAY`` counts an event at 0xFFFFFFFF
-     - 34
+     - 33
      - ``csr_counters``, ``csr_same_cycle``
    * - ``c_ecc_corr_count_saturated``
      - ``tlr_csr_sva``
@@ -1039,27 +1040,27 @@ on a point declared in a checker that left no record.
    * - ``c_fatal_clear_meets_event``
      - ``tlr_csr_sva``
      - A ``FATAL_LOG`` clear in the cycle of a new fatal error while the log is held
-     - 1
+     - 2
      - ``cov_fatal_clear_ack_range``
    * - ``c_irq``
      - ``tlr_csr_sva``
      - ``irq`` high
-     - 861,496
+     - 7,599,226
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_both_retry_open``
      - ``tlr_pair_cover``
      - Both ends with a retry open
-     - 6,409
+     - 10,499
      - ``case_init_timeout``, ``err_both_directions``, ``err_corrupt_request`` and 6 more
    * - ``c_both_replaying``
      - ``tlr_pair_cover``
      - Both ends replaying
-     - 7,323
+     - 16,008
      - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_mid_flit`` and 7 more
    * - ``c_both_bad_with_retry_open``
      - ``tlr_pair_cover``
      - A bad flit at either end while both retries are open
-     - 20
+     - 31
      - ``err_retrain_in_replay``, ``framing_cut``
 
 Code coverage
@@ -1114,9 +1115,9 @@ matches no point, and on an excluded point that was hit.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on this repository: 80
-top-level tests and six runs of the replay buffer bench, with the one exclusion
-above.
+The figures below were measured by ``make coverage`` in one run of ``.ci/run``
+on this repository: 118 top-level test runs and six runs of the replay buffer
+bench, with the one exclusion above.
 
 .. list-table::
    :header-rows: 1
@@ -1153,9 +1154,9 @@ above.
      - 23 of 23
      - 100.0%
    * - ``tlr_rrsm``
-     - 38 of 38
+     - 40 of 40
      - 100.0%
-     - 18 of 18
+     - 22 of 22
      - 100.0%
    * - ``tlr_init``
      - 110 of 110
@@ -1168,9 +1169,9 @@ above.
      - 67 of 67
      - 100.0%
    * - Total
-     - 628 of 628
+     - 630 of 630
      - 100.0%
-     - 302 of 302
+     - 306 of 306
      - 100.0%
 
 All 80 cover points were hit. Full coverage here means that every block and

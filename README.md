@@ -67,12 +67,18 @@ software the counters, logs, interrupt and error injection.
 
 CI (`.ci/run`) runs `make lint`, `make elab`, `make test coverage` (one
 invocation, so the test lists are simulated once), `make formal` and
-`make mutants`. One run of `.ci/run` on a clean clone with an empty HOME took
-19 minutes after the package installation on the 8-core machine (lint and elab
-6 s, test and coverage 559 s, formal 87 s, mutants 491 s). Its time on two
-cores has not been measured. The quiet-channel proof of P6 was added after that
-run. `make formal` with it took 568 s with three jobs on the 8-core machine and
-491 s under `taskset -c 0,1`, both with other work running beside it.
+`make mutants`. One run of `.ci/run` on a clean clone of this state with an
+empty HOME took 2,076 s after the package installation on the 8-core machine
+(lint and elab 5 s, test and coverage 805 s, formal 435 s, mutants 831 s),
+with layout runs sharing the machine.
+
+Under `taskset -c 6,7`, which makes `nproc` report two cores, a run of the
+earlier state without the quiet-channel proof took 2,955 s after the package
+installation (lint and elab 4 s, test and coverage 1,272 s, formal 210 s,
+mutants 1,463 s), with layout runs sharing the machine. The quiet-channel proof
+alone took 491 s on two cores, so a two-core run of this state should take
+about 55 minutes, well inside 120.
+
 `make elab`, `make synth`, `make pnr` and `make gls` read the flow and its macro
 files from the OpenROAD-flow-scripts installation named by
 `FLOW_HOME`. The tests need Verilator 5.052 and zlib (`zlib1g-dev`), and
@@ -90,25 +96,27 @@ fails a test that misses one.
 | Last received beat to first beat on `m_rx` | at most 3 cycles | 3 cycles | `make test` (every test) |
 | Offered PHY flit slots filled by a delivered protocol flit, per direction, error-free | at least 99% | 100.00% each way (2,600 slots) | `make test` (`full_rate`) |
 | The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.37% A to B and 96.94% B to A (102,961 slots each way, 105 and 87 damaged flits); 96.57% and 95.98% with random PHY stalls (101 and 114 damaged flits) | `make test` (`soak_fill`) |
-| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 165 cycles worst over 536 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
+| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 165 cycles worst over 542 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
 | The same with both directions failing at once | at most 168 cycles | 159 cycles worst (26 samples in each of two seeds) | `make test` (`err_both_directions`) |
 | Random soak, 20 seeds of 20,000 to 24,000 flits each way with their own delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
 | Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (630 of 630 lines) | `make coverage` |
-| Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (304 of 304 arms) | `make coverage` |
+| Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (306 of 306 arms) | `make coverage` |
 | Cover points of the test plan | all hit | 80 of 80 | `make coverage` |
-| Proofs at `SEQ_W=4`, `WINDOW=4` | every task passes | 9 of 9 tasks pass in 87 s: P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P1 bounded at 36 cycles, P6 not proved. With the quiet-channel tasks added later, 11 of 11 pass in 568 s (three jobs, outside `.ci/run`), and P6 is bounded at 85 cycles after at most 12 failing cycles | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 3 proved equivalent (M11, M26, M30), 1 waived (M31), none surviving, in 491 s | `make mutants` |
-| Cells after synthesis, ASAP7 | none set | 65,016 (65,012 standard cells, 4 macros) | `make synth` |
-| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +210 ps | `make synth` |
+| Proofs at `SEQ_W=4`, `WINDOW=4` | every task passes | 11 of 11 tasks pass in 435 s: P3 and P4 proved by induction, P1, P2 and P5 bounded at 36, 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 3 proved equivalent (M11, M26, M30), 1 waived (M31), none surviving, in 830 s | `make mutants` |
+| Cells after synthesis, ASAP7 | none set | 64,490 (64,486 standard cells, 4 macros) | `make synth` |
+| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +233 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
 | `err_random` (seed 101) and `err_ecc_single` (seed 152) on the synthesized netlist | pass | pass | `make gls` |
-| Message model, escalation run, pipeline model | pass | pass (3.9 million, 1.6 million and 0.22 million states) | `make model` |
+| Message model, escalation run, pipeline model | pass | pass (3.1 million, 1.6 million and 0.19 million states) | `make model` |
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
 come from one run of `.ci/run` on this repository, on the 8-core machine with a
 layout running beside it. `make synth`, `make gls` and `make model` ran on the
-RTL before closure fix C2 (`doc/design_review.rst`), which adds a window compare
-to `tlr_rrsm` only. The synthesis figures are for the netlist
+RTL and models of this state. The three model runs took 814 s, 171 s and 270 s
+of wall time on a machine loaded about twice over, past the five-minute limit
+that `model/run.sh` sets by default for the first (it was run with
+`MODEL_TIME_LIMIT=1200`). Its processor time was 179 s. The synthesis figures are for the netlist
 before placement, with ideal clocks and no wire load, timed on data pins with
 the reset input excluded.
 
