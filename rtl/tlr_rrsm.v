@@ -46,7 +46,6 @@ module tlr_rrsm #(
   localparam [SEQ_W-1:0] WINDOW_SEQ = WINDOW[SEQ_W-1:0];
 
   reg              ack_pending_reg;
-  reg  [SEQ_W-1:0] ack_seq_reg;
   reg  [SEQ_W-1:0] req_seq_reg;
   reg              rewind_pending_reg;
   reg  [SEQ_W-1:0] rewind_seq_reg;
@@ -103,13 +102,14 @@ module tlr_rrsm #(
   // verdict cycle. Hold the rewind in the activation cycle because its
   // target is chosen in the next one. The init replay gets a retry
   // acknowledge like any other, so that its read latency is covered by a
-  // flit that tells the peer where the replay starts.
+  // flit that tells the peer where the replay starts, so the acknowledge
+  // always carries the rewind target.
   wire init_ack = active && init_target_reg;
   assign rrsm_ack_req = (active && ack_pending_reg) || request || init_ack;
-  assign rrsm_ack_seq = request ? rx_seq : (init_target_reg ? init_target : ack_seq_reg);
   assign rewind_pending = rewind_pending_reg || start;
   assign rewind = active && tx_boundary && rewind_pending && !link_activate;
   assign rewind_seq = request ? rx_seq : (init_target_reg ? init_target : rewind_seq_reg);
+  assign rrsm_ack_seq = rewind_seq;
 
   // Track requests, rewinds and checks
   always @(posedge clk) begin
@@ -136,10 +136,6 @@ module tlr_rrsm #(
 
   // Hold the sequence numbers
   always @(posedge clk) begin
-    if (request || init_target_reg) begin
-      ack_seq_reg <= rrsm_ack_seq;
-    end
-
     if (asked) begin
       req_seq_reg <= rx_seq;
     end
