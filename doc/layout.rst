@@ -110,7 +110,7 @@ standard cells placed after routing, with tap cells and the flow's buffers and
 without fillers. Area includes the macros, and utilization is taken over the
 core. Slacks are in picoseconds, from the routed layout with its extracted
 parasitics. The run time adds up the flow's steps and the peak memory is that of
-the largest step, on a shared 8-core machine with four threads a unit.
+the largest step, on a shared 8-core machine with two or three threads a unit.
 
 .. list-table:: Routed units
    :header-rows: 1
@@ -127,6 +127,18 @@ the largest step, on a shared 8-core machine with four threads a unit.
      - Unrouted
      - Run (min)
      - Peak (GB)
+   * - ``tlr_rx``
+     - 32,421
+     - 4,868
+     - 42%
+     - +418
+     - -0.7
+     - +655
+     - +6
+     - 0
+     - 0
+     - 163
+     - 9.8
    * - ``tlr_rbuf``
      - 21,585 and 4 macros
      - 9,047
@@ -137,20 +149,20 @@ the largest step, on a shared 8-core machine with four threads a unit.
      - +1
      - 0
      - 0
-     - 150
-     - 10.9
+     - 114
+     - 9.8
    * - ``tlr_tx``
-     - 15,397
-     - 2,306
+     - 15,352
+     - 2,281
      - 43%
-     - +173
+     - +234
+     - +29
+     - +515
      - +19
-     - +502
-     - +9
      - 0
      - 0
-     - 50
-     - 6.4
+     - 113
+     - 5.1
    * - ``tlr_csr``
      - 3,309
      - 389
@@ -161,8 +173,8 @@ the largest step, on a shared 8-core machine with four threads a unit.
      - +44
      - 0
      - 0
-     - 25
-     - 3.8
+     - 29
+     - 3.0
    * - ``tlr_lrsm``
      - 352
      - 40
@@ -173,20 +185,20 @@ the largest step, on a shared 8-core machine with four threads a unit.
      - +26
      - 0
      - 0
-     - 6
-     - 1.2
+     - 5
+     - 1.0
    * - ``tlr_rrsm``
-     - 785
-     - 87
-     - 44%
+     - 703
+     - 76
+     - 45%
      - +37
-     - +39
-     - +423
-     - +30
+     - +41
+     - +428
+     - +31
      - 0
      - 0
-     - 15
-     - 1.2
+     - 6
+     - 0.8
    * - ``tlr_init``
      - 486
      - 53
@@ -197,43 +209,26 @@ the largest step, on a shared 8-core machine with four threads a unit.
      - +36
      - 0
      - 0
-     - 5
-     - 1.3
+     - 6
+     - 1.1
 
-The total negative slack of setup and of hold is zero at both corners in every
-unit of this table. The detailed router needed five passes on ``tlr_rbuf``,
-the first of which left 3,211 violations. ``tlr_rrsm`` was laid out
-again after its retry request check moved into the verdict cycle, and its row
-gives that run. Its worst setup path runs from the input ``ack_ptr`` through the new window
-compare to the output ``rrsm_ack_seq`` with no register in between, so it has only the 750 ps that the
-two port budgets leave. The other rows ran on the RTL before that change, which
-touches no other unit. The worst setup path of ``tlr_csr`` is of the same kind,
-from ``s_apb_paddr`` to ``s_apb_prdata``.
+The total negative setup slack is zero at both corners in every unit, and so
+is the total negative hold slack in every unit but ``tlr_rx``. ``tlr_rx`` misses
+hold at the slow corner by 0.7 ps (total -2.1 ps) on input paths from
+``s_phy_rx_data`` through one input buffer into ``in_data_reg``, so
+``make pnr`` fails. Its input delays are measured from the clock pin of a
+register whose clock arrives about 20 ps before that of the capture flops. The
+flow repairs hold before detailed routing, where this unit had +2.5 ps, and the
+routed parasitics took that away. A hold margin for the repair step is the
+likely remedy. It was not tried, because a run of this unit takes about three
+hours on the shared machine, and this was its third run and the first to
+reach the end.
 
-Unit not yet routed
--------------------
-
-The layout of ``tlr_rx`` has not been carried to the end, so it has no routed
-figures. Its best figures so far are those of the flow after global routing,
-where slack is the worst over both corners together.
-
-.. list-table:: After global routing
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um\ :sup:`2`)
-     - Utilization
-     - Worst setup
-     - Worst hold
-     - Total negative slack
-   * - ``tlr_rx``
-     - 32,421
-     - 4,868
-     - 42%
-     - +397
-     - +2.5
-     - 0
-
-It did not finish detailed routing. A repeated ``make pnr`` picks it up from
-global routing, and it fails until the unit passes.
+``tlr_tx`` and ``tlr_rrsm`` were laid out on the RTL of this state. The other
+units ran on RTL that they share with it. The detailed routing of
+``tlr_rbuf`` was stopped once by the machine's memory limit and resumed from
+global routing, and its run time counts only the resumed step. The worst setup
+path of ``tlr_rrsm`` runs from the input ``ack_ptr`` through the window compare
+to the output ``rrsm_ack_seq`` with no register in between, so it has only the
+750 ps that the two port budgets leave. The worst setup path of ``tlr_csr`` is
+of the same kind, from ``s_apb_paddr`` to ``s_apb_prdata``.

@@ -112,8 +112,11 @@ fails a test that misses one.
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
 come from one run of `.ci/run` on this repository, on the 8-core machine with a
-layout running beside it. `make synth`, `make gls` and `make model` ran on the
-RTL and models of this state. The three model runs took 814 s, 171 s and 270 s
+layout running beside it. `make model` ran on the models of this state.
+`make synth` and `make gls` ran on the RTL of this state before `tlr_rrsm`
+lost a register that duplicated its rewind target. ABC proved the
+`tlr_rrsm` of that run and the present one equivalent, so the netlist was not
+rebuilt. The three model runs took 814 s, 171 s and 270 s
 of wall time on a machine loaded about twice over, past the five-minute limit
 that `model/run.sh` sets by default for the first (it was run with
 `MODEL_TIME_LIMIT=1200`). Its processor time was 179 s. The synthesis figures are for the netlist
@@ -122,45 +125,47 @@ the reset input excluded.
 
 ## Layout
 
-The synthesized `tlr_top` is 65,016 cells, past the 40,000 that the flow is
+The synthesized `tlr_top` is 64,490 cells, past the 40,000 that the flow is
 expected to take whole, so `make pnr` lays out each of the seven units on its
 own from one configuration (`syn/unit.mk`) and one SDC (`syn/unit.sdc`) at
 1,875 ps. Every unit port gets a maximum input and output delay of 30% of the
 period and a minimum of 20 ps, measured from the clock at a register of the
 unit. `tlr_rbuf` is laid out with its four SRAM macros. `doc/layout.rst`
-describes the runs.
+describes the runs. The table is printed by `make pnr` (`scripts/pnr_table.py`).
 
 | Unit | Cells | Area (um2) | Util. | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tlr_rx` | 32,421 | 4,868 | 42% | +418 | -0.7 (TNS -2.1) | +655 | +6 | 0 | 0 | hold missed |
 | `tlr_rbuf` (with 4 macros) | 21,585 | 9,047 | 36% | +418 | +44 | +573 | +1 | 0 | 0 | met |
+| `tlr_tx` | 15,352 | 2,281 | 43% | +234 | +29 | +515 | +19 | 0 | 0 | met |
 | `tlr_csr` | 3,309 | 389 | 42% | +169 | +71 | +476 | +44 | 0 | 0 | met |
 | `tlr_lrsm` | 352 | 40 | 49% | +566 | +31 | +667 | +26 | 0 | 0 | met |
-| `tlr_rrsm` | 785 | 87 | 44% | +37 | +39 | +423 | +30 | 0 | 0 | met |
+| `tlr_rrsm` | 703 | 76 | 45% | +37 | +41 | +428 | +31 | 0 | 0 | met |
 | `tlr_init` | 486 | 53 | 47% | +673 | +53 | +1021 | +36 | 0 | 0 | met |
-| `tlr_tx` | 15,397 | 2,306 | 43% | +173 | +19 | +502 | +9 | 0 | 0 | met |
-| `tlr_rx` | 32,421 | 4,868 | 42% | +397 (both corners, after global routing) | +2.5 (after global routing) | | | not routed | not routed | not finished |
 
-Total negative slack of setup and hold is zero at both corners in every routed
-unit. `tlr_rrsm` was laid out again after closure fix C2 (785 cells, from 606).
-The other units ran on the RTL before it, which C2 does not change. `tlr_rx`
-did not finish detailed routing in the time available (its first run stopped in
-clock tree synthesis at the buffer limit, with port delays taken from the ideal
-clock edge, and its second was stopped in detailed routing), so `make pnr` does
-not pass yet. Its best figures are after global routing, where the flow gives
-one slack over both corners. The tightest routed path is
-`tlr_rrsm`'s port-to-port path from `ack_ptr` to `rrsm_ack_seq`, which has only the
-750 ps that the two port budgets leave.
+Every unit is routed with no DRC violation and no unrouted net, and total
+negative setup slack is zero at both corners. Six units meet every slack
+target. `tlr_rx`, routed to the end for the first time, misses hold at the slow
+corner by 0.7 ps on input ports `s_phy_rx_data` into `in_data_reg`, so
+`make pnr` fails (see Known issues). `tlr_tx` and `tlr_rrsm` ran on the RTL of
+this state, the other units on RTL they share with it. The tightest setup path
+is `tlr_rrsm`'s port-to-port path from `ack_ptr` to `rrsm_ack_seq`, which has
+only the 750 ps that the two port budgets leave.
 
 ## Known issues
 
 Each line is a missed target, a test that fails, a weakness found or a check
 not done.
 
-- `make pnr` does not pass: `tlr_rx` (32,421 cells) has not been routed to the
-  end after two runs. The first stopped in clock tree synthesis at the buffer
-  limit, with port delays taken from the ideal clock edge. The second was
-  stopped in detailed routing for lack of time. Its best figures, after global
-  routing, are +397 ps setup and +2.5 ps hold over both corners.
+- `make pnr` does not pass. `tlr_rx` (32,421 cells) is routed with no DRC
+  violation, but its worst hold slack at the slow corner is -0.7 ps (total
+  -2.1 ps), on input paths from `s_phy_rx_data` through one input buffer into
+  `in_data_reg`. The capture flops' clock arrives about 20 ps after that of the
+  register whose clock pin the port budget is measured from, and the flow's
+  hold repair, run before detailed routing, left +2.5 ps that the routed
+  parasitics took away. This was the third run of the unit and the first to
+  finish. A hold margin for the flow's repair step is the likely remedy and was
+  not tried, because a run takes about three hours on the shared machine.
 - Property P6 of `make formal` (delivery within 48 cycles once the channel
   stops failing) is proved only in part: by the quiet-channel harness, bounded
   at 85 cycles, for a failing period of at most 12 cycles after the link comes
@@ -201,8 +206,7 @@ not done.
 ## Release
 
 This state is not release 1.0. Lint, elab, test, coverage, formal and mutants
-run in CI, and `make gls` passes, but `make pnr` does not yet pass, because
-`tlr_rx` has not been routed to the end. The known issues above
-hold no data corruption or hang found by the tests, the models or the proofs,
-but closure finding C1 leaves five failing tests, and property P6 is proved only
-for a failing period of at most 12 cycles.
+pass in CI, `make gls` passes, and every unit is routed, but `make pnr` fails
+on the 0.7 ps hold miss of `tlr_rx` at the slow corner. The known issues above
+hold no data corruption or hang found by the tests, the models or the proofs.
+Property P6 is proved only for a failing period of at most 12 cycles.
