@@ -195,77 +195,77 @@ Results
      - bounded
      - 85
      - PASS
-     - 435
+     - 508
      - 491
    * - ``quiet_reach``
      - reach
      - 85
      - REACHED
-     - 37
+     - 34
      - 18
    * - ``rbuf_prove``
      - induction
      - unbounded
      - PASS
-     - 6
+     - 5
      - 2
    * - ``end_window``
      - induction
      - unbounded
      - PASS
-     - 63
+     - 135
      - 73
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 98
+     - 94
      - 60
    * - ``end_reach``
      - reach
      - 40
      - REACHED
-     - 58
+     - 55
      - 27
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 71
+     - 80
      - 32
    * - ``rx_reach``
      - reach
      - 24
      - REACHED
-     - 7
+     - 8
      - 5
    * - ``pair_bmc``
      - bounded
      - 36
      - PASS
-     - 128
+     - 122
      - 81
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 101
+     - 114
      - 57
    * - ``pair_recovery``
      - reach
      - 40
      - REACHED
-     - 103
+     - 120
      - 52 (depth 36)
 
 The eight-core column is the ``make formal`` step of one run of ``.ci/run`` on
-this repository, which took 435 s in all, the time of ``quiet_bmc``, which
+this repository, which took 508 s in all, the time of ``quiet_bmc``, which
 starts first and ends last. The two-core column was measured under
 ``taskset -c 0,1`` on the RTL before the init replay got its retry
 acknowledge, when ``pair_recovery`` ran at depth 36, and took 491 s in all.
 Layout runs shared the machine during both runs, so the times are longer than
 on an idle machine and vary from run to run. The time limit of 900 s left
-``quiet_bmc`` at least 400 s to spare in both.
+``quiet_bmc`` at least 390 s to spare in both.
 
 Checking the SVA twins
 ----------------------

@@ -1154,9 +1154,9 @@ bench, with the one exclusion above.
      - 23 of 23
      - 100.0%
    * - ``tlr_rrsm``
-     - 40 of 40
+     - 37 of 37
      - 100.0%
-     - 22 of 22
+     - 16 of 16
      - 100.0%
    * - ``tlr_init``
      - 110 of 110
@@ -1169,9 +1169,9 @@ bench, with the one exclusion above.
      - 67 of 67
      - 100.0%
    * - Total
-     - 630 of 630
+     - 627 of 627
      - 100.0%
-     - 306 of 306
+     - 300 of 300
      - 100.0%
 
 All 80 cover points were hit. Full coverage here means that every block and

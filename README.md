@@ -68,8 +68,8 @@ software the counters, logs, interrupt and error injection.
 CI (`.ci/run`) runs `make lint`, `make elab`, `make test coverage` (one
 invocation, so the test lists are simulated once), `make formal` and
 `make mutants`. One run of `.ci/run` on a clean clone of this state with an
-empty HOME took 2,076 s after the package installation on the 8-core machine
-(lint and elab 5 s, test and coverage 805 s, formal 435 s, mutants 831 s),
+empty HOME took 1,904 s after the package installation on the 8-core machine
+(lint and elab 6 s, test and coverage 830 s, formal 508 s, mutants 560 s),
 with layout runs sharing the machine.
 
 Under `taskset -c 6,7`, which makes `nproc` report two cores, a run of the
@@ -99,11 +99,11 @@ fails a test that misses one.
 | Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 165 cycles worst over 542 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
 | The same with both directions failing at once | at most 168 cycles | 159 cycles worst (26 samples in each of two seeds) | `make test` (`err_both_directions`) |
 | Random soak, 20 seeds of 20,000 to 24,000 flits each way with their own delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
-| Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (630 of 630 lines) | `make coverage` |
-| Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (306 of 306 arms) | `make coverage` |
+| Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (627 of 627 lines) | `make coverage` |
+| Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (300 of 300 arms) | `make coverage` |
 | Cover points of the test plan | all hit | 80 of 80 | `make coverage` |
-| Proofs at `SEQ_W=4`, `WINDOW=4` | every task passes | 11 of 11 tasks pass in 435 s: P3 and P4 proved by induction, P1, P2 and P5 bounded at 36, 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 3 proved equivalent (M11, M26, M30), 1 waived (M31), none surviving, in 830 s | `make mutants` |
+| Proofs at `SEQ_W=4`, `WINDOW=4` | every task passes | 11 of 11 tasks pass in 508 s: P3 and P4 proved by induction, P1, P2 and P5 bounded at 36, 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 3 proved equivalent (M11, M26, M30), 1 waived (M31), none surviving, in 560 s | `make mutants` |
 | Cells after synthesis, ASAP7 | none set | 64,490 (64,486 standard cells, 4 macros) | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +233 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
