@@ -101,9 +101,8 @@ module tlr_rrsm #(
   // pending registers, so the request and the rewind reach it in the
   // verdict cycle. Hold the rewind in the activation cycle because its
   // target is chosen in the next one. The init replay gets a retry
-  // acknowledge like any other, so that its read latency is covered by a
-  // flit that tells the peer where the replay starts, so the acknowledge
-  // always carries the rewind target.
+  // acknowledge like any other, which covers its read latency and tells the
+  // peer where the replay starts. Every acknowledge carries the rewind target.
   wire init_ack = active && init_target_reg;
   assign rrsm_ack_req = (active && ack_pending_reg) || request || init_ack;
   assign rewind_pending = rewind_pending_reg || start;
