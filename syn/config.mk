@@ -30,3 +30,7 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Repair hold to a margin, because routed parasitics take a few picoseconds
+# off the slack that the repair leaves before detailed routing
+export HOLD_SLACK_MARGIN ?= 15
