@@ -56,7 +56,8 @@ link goes to down, the sequence and buffer pointers return to zero, the fresh
 flag is set, and every flit held in the transmit and receive pipelines and in the
 replay buffer is dropped. It does not clear the counters, the interrupt status,
 the logs or the configuration. During that cycle ``s_tx_ready`` and the two valid
-outputs are low and received beats are dropped. APB accesses go on normally.
+outputs are low and received beats are dropped. APB accesses go on normally. A
+link reset also starts the init hold-off described under `Init exchange`_.
 
 After either reset the block discards beats on ``s_tx`` until one with
 ``s_tx_sof`` set, so a flit cut by the reset is never sent from its tail.
@@ -434,9 +435,88 @@ A non-fresh exchange that has not finished after ``INIT_TIMEOUT`` cycles counts
 as a failed retrain (see below). A fresh end has no timeout and keeps sending
 until its peer answers. After one end is reset alone, the other end declares
 fatal, and the link comes back once each fatal end has been link reset, in
-either order. Software must wait at least one channel delay plus 20 cycles after
-a fatal error before it link resets that end, so that the peer's init flits of
-an earlier exchange have left the channel.
+either order.
+
+Hold-off after a link reset
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After a link reset the end ignores received init flits for ``INIT_HOLDOFF``
+cycles. The hold-off starts in the link reset cycle. An init flit whose last
+beat arrives on ``s_phy_rx`` in that cycle or in the ``INIT_HOLDOFF - 1`` cycles
+after it is dropped as if it had never arrived. It changes no state, counts
+nothing and is not a bad flit. The register value is taken in the link reset
+cycle, so a write to ``INIT_HOLDOFF`` during a hold-off applies from the next
+link reset. A link reset during a hold-off starts a new one, and a value of 0
+turns the hold-off off. You can link reset an end in any cycle after its fatal
+error, with no wait.
+
+The end sends its own init flits during the hold-off. Because it cannot accept
+an init flit, they all carry ``fresh`` 1 and ``phase`` 0, it ignores non-init
+flits as in any phase 0 exchange, and it cannot become active before the
+hold-off has ended. After the hold-off the exchange follows the rules above.
+
+You must set ``INIT_HOLDOFF`` to at least the sum of the two one-way channel
+delays plus 16 cycles. A one-way delay runs from a beat on ``m_phy_tx`` at one
+end to the same beat on ``s_phy_rx`` at the other, including the cycles in
+which the PHY holds ``m_phy_tx_ready`` low. The reset value of 256 covers a
+100-cycle channel in each direction with 40 cycles to spare.
+
+The hold-off keeps an init flit that the peer sent before it had heard the
+whole of this end's old exchange from completing the new one. Every flit that
+arrives after the hold-off was sent after the peer had received the last flit
+this end sent before its link reset. A round trip is needed, not one channel
+delay. In this example a peer that is still fresh sends ``phase`` 1 init flits
+while this end becomes active and sends its first protocol flit, and then this
+end declares fatal and is link reset at once.
+
+#. The peer becomes active on this end's last flits and delivers the protocol
+   flit, about one channel delay after the link reset.
+#. The peer's ``phase`` 1 flits sent up to that point are still in the channel
+   for about one more channel delay.
+#. Without the hold-off, this end takes one of them, becomes active without
+   having been heard, and sends protocol flits from number 0. The peer discards
+   them as duplicates and acknowledges them, so they are lost.
+
+A stale non-fresh init flit needs no hold-off, because a fresh end ignores it.
+A stale fresh ``phase`` 0 flit would move this end to phase 1, where a stale
+non-init flit of the peer could then complete the exchange, so the hold-off
+drops init flits of both phases.
+
+The end keeps sending during the hold-off because its ``phase`` 0 flits are
+what tell the peer about the link reset. A peer that has heard a non-init flit
+from this end or has sent a protocol flit declares fatal (peer reset) on the
+first of them, and any other peer goes back to fresh and answers. Nothing that
+the end sends during the hold-off depends on a received flit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Peer at the link reset
+     - How the exchange completes
+   * - Link reset in the same cycle
+     - Both ends send ``phase`` 0 through their hold-offs. Each then takes the
+       other's flits, which were sent after the link resets.
+   * - Link reset earlier
+     - The peer takes this end's ``phase`` 0 flits once its own hold-off is
+       over and answers with ``phase`` 1. This end takes the peer's flits after
+       its hold-off.
+   * - Fatal, link reset later
+     - This end stays fresh in init with no timeout. Once the peer has been
+       link reset, the exchange completes as in the row above, with the roles
+       swapped.
+   * - Not fatal
+     - The peer declares fatal (then as in the row above) or goes back to
+       fresh and answers with ``phase`` 1 flits, which this end takes after its
+       hold-off.
+
+A reset by ``rst_n`` starts no hold-off, so that the bring-up after a reset of
+both ends together, where the channels hold no old flits, is not delayed. An
+end reset alone by ``rst_n`` can still complete its exchange on a peer's init
+flit that was in the channel at the reset. Its first init flits carry ``phase``
+0 and reach the peer behind its old flits, so a committed peer declares fatal,
+and the link then needs a link reset of the peer and, if the reset end sent a
+protocol flit meanwhile, of the reset end too. To avoid this, you can link reset
+an end once after resetting it alone by ``rst_n``, which starts a hold-off.
 
 Retry
 -----
@@ -639,6 +719,11 @@ ignored on write.
      - RO, W1C bit 0
      - 0
      - Fatal log
+   * - 0x050
+     - ``INIT_HOLDOFF``
+     - RW
+     - 256
+     - Bits 15:0, init hold-off after a link reset, in cycles. 0 turns it off.
 
 .. list-table:: CTRL fields
    :header-rows: 1

@@ -20,6 +20,7 @@
 #define TLR_CNT_FATAL_OFFSET      0x034u
 #define TLR_FIRST_ERR_OFFSET      0x040u
 #define TLR_FATAL_LOG_OFFSET      0x044u
+#define TLR_INIT_HOLDOFF_OFFSET   0x050u
 
 /* Reset values */
 #define TLR_ID_RESET             0x544C5201u
@@ -33,6 +34,7 @@
 #define TLR_CNT_RESET            0x00000000u
 #define TLR_FIRST_ERR_RESET      0x00000000u
 #define TLR_FATAL_LOG_RESET      0x00000000u
+#define TLR_INIT_HOLDOFF_RESET   0x00000100u
 
 /* Identifier */
 #define TLR_ID_VALUE TLR_ID_RESET
@@ -47,11 +49,13 @@
 #define TLR_CTRL_INJ_ECC_DOUBLE_SHIFT 3u
 #define TLR_CTRL_INJ_ECC_DOUBLE_MASK  0x00000008u
 
-/* Timeouts, in cycles */
+/* Timeouts and init hold-off, in cycles */
 #define TLR_RETRY_TIMEOUT_SHIFT 0u
 #define TLR_RETRY_TIMEOUT_MASK  0x0000FFFFu
 #define TLR_INIT_TIMEOUT_SHIFT  0u
 #define TLR_INIT_TIMEOUT_MASK   0x000FFFFFu
+#define TLR_INIT_HOLDOFF_SHIFT  0u
+#define TLR_INIT_HOLDOFF_MASK   0x0000FFFFu
 
 /* LINK_STATUS fields */
 #define TLR_LINK_STATUS_STATE_SHIFT       0u
