@@ -24,6 +24,7 @@ module tlr_csr #(
     output wire        link_reset,
     output wire [15:0] retry_timeout,
     output wire [19:0] init_timeout,
+    output wire [15:0] init_holdoff,
 
     // Injection
     output wire inject_crc,
@@ -89,6 +90,7 @@ module tlr_csr #(
   reg inject_double_reg;
   reg [RETRY_TIMEOUT_W-1:0] retry_timeout_reg;
   reg [INIT_TIMEOUT_W-1:0] init_timeout_reg;
+  reg [INIT_HOLDOFF_W-1:0] init_holdoff_reg;
   reg [SEV_W-1:0] int_status_reg;
   reg [SEV_W-1:0] int_enable_reg;
   reg [SEV_W-1:0] int_mask_reg;
@@ -118,6 +120,7 @@ module tlr_csr #(
   wire hit_int_mask = s_apb_paddr == REG_INT_MASK;
   wire hit_first_err = s_apb_paddr == REG_FIRST_ERR;
   wire hit_fatal_log = s_apb_paddr == REG_FATAL_LOG;
+  wire hit_init_holdoff = s_apb_paddr == REG_INIT_HOLDOFF;
 
   wire [COUNTERS-1:0] hit_count;
   assign hit_count[CLASS_CRC] = s_apb_paddr == REG_CNT_CRC;
@@ -130,7 +133,7 @@ module tlr_csr #(
   wire hit_read_only = hit_id || hit_link_status;
   wire hit_any = hit_read_only || hit_ctrl || hit_retry_timeout || hit_init_timeout ||
       hit_int_status || hit_int_enable || hit_int_mask || (|hit_count) || hit_first_err ||
-      hit_fatal_log;
+      hit_fatal_log || hit_init_holdoff;
 
   // Flag unmapped, unaligned and read-only writes
   assign s_apb_pready  = rst_n;
@@ -175,14 +178,16 @@ module tlr_csr #(
     end
   endgenerate
 
-  // Write the timeouts
+  // Write the timeouts and the hold-off
   wire retry_timeout_write = write_access && hit_retry_timeout;
   wire init_timeout_write = write_access && hit_init_timeout;
+  wire init_holdoff_write = write_access && hit_init_holdoff;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       retry_timeout_reg <= RETRY_TIMEOUT_RESET;
       init_timeout_reg  <= INIT_TIMEOUT_RESET;
+      init_holdoff_reg  <= INIT_HOLDOFF_RESET;
     end else begin
       if (retry_timeout_write) begin
         retry_timeout_reg <= (retry_timeout_reg & ~byte_mask[RETRY_TIMEOUT_W-1:0]) |
@@ -191,6 +196,10 @@ module tlr_csr #(
       if (init_timeout_write) begin
         init_timeout_reg <= (init_timeout_reg & ~byte_mask[INIT_TIMEOUT_W-1:0]) |
             (s_apb_pwdata[INIT_TIMEOUT_W-1:0] & byte_mask[INIT_TIMEOUT_W-1:0]);
+      end
+      if (init_holdoff_write) begin
+        init_holdoff_reg <= (init_holdoff_reg & ~byte_mask[INIT_HOLDOFF_W-1:0]) |
+            (s_apb_pwdata[INIT_HOLDOFF_W-1:0] & byte_mask[INIT_HOLDOFF_W-1:0]);
       end
     end
   end
@@ -413,6 +422,7 @@ module tlr_csr #(
         read_data[FATAL_ACK_PTR_LSB+:SEQ_W] = fatal_ack_reg;
         read_data[FATAL_WR_PTR_LSB+:SEQ_W] = fatal_wr_reg;
       end
+      REG_INIT_HOLDOFF: read_data[INIT_HOLDOFF_W-1:0] = init_holdoff_reg;
       default: read_data = {APB_DATA_W{1'b0}};
     endcase
   end
@@ -423,6 +433,7 @@ module tlr_csr #(
   assign link_reset = link_reset_reg;
   assign retry_timeout = retry_timeout_reg;
   assign init_timeout = init_timeout_reg;
+  assign init_holdoff = init_holdoff_reg;
   assign inject_crc = inject_crc_reg;
   assign inject_ecc_single = inject_single_reg;
   assign inject_ecc_double = inject_double_reg;

@@ -106,6 +106,7 @@ localparam [11:0] REG_CNT_RETRAIN = 12'h030;
 localparam [11:0] REG_CNT_FATAL = 12'h034;
 localparam [11:0] REG_FIRST_ERR = 12'h040;
 localparam [11:0] REG_FATAL_LOG = 12'h044;
+localparam [11:0] REG_INIT_HOLDOFF = 12'h050;
 
 // Register fields
 localparam [31:0] ID_VALUE = 32'h544C_5201;
@@ -115,7 +116,9 @@ localparam CTRL_INJ_ECC_SINGLE_BIT = 2;
 localparam CTRL_INJ_ECC_DOUBLE_BIT = 3;
 localparam RETRY_TIMEOUT_W = 16;
 localparam INIT_TIMEOUT_W = 20;
+localparam INIT_HOLDOFF_W = 16;
 localparam [15:0] RETRY_TIMEOUT_RESET = 16'd512;
 localparam [19:0] INIT_TIMEOUT_RESET = 20'd4096;
+localparam [15:0] INIT_HOLDOFF_RESET = 16'd256;
 
 /* verilator lint_on UNUSEDPARAM */

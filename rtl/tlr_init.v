@@ -25,6 +25,7 @@ module tlr_init #(
 
     // Configuration
     input wire [19:0] init_timeout,
+    input wire [15:0] init_holdoff,
 
     // Fatal requests
     input wire fatal_retry,
@@ -69,16 +70,19 @@ module tlr_init #(
   reg [CAUSE_W-1:0] cause_reg;
   reg [CAUSE_W-1:0] cause_next;
   reg open_reg;
+  reg [INIT_HOLDOFF_W-1:0] holdoff_count_reg;
+  reg holdoff_reg;
 
   wire in_init = state_reg == LINK_INIT;
   wire in_active = state_reg == LINK_ACTIVE;
 
   // Screen the peer's init flits
-  wire init_accept = rx_init && !(fresh_reg && !rx_fresh);
-  wire active_restart = in_active && rx_init && !rx_phase;
+  wire init_seen = rx_init && !holdoff_reg;
+  wire init_accept = init_seen && !(fresh_reg && !rx_fresh);
+  wire active_restart = in_active && init_seen && !rx_phase;
 
   // Check a fresh init flit at a non-fresh end
-  wire peer_fresh = rx_init && rx_fresh && !fresh_reg && (in_init || active_restart);
+  wire peer_fresh = init_seen && rx_fresh && !fresh_reg && (in_init || active_restart);
   wire peer_committed = peer_heard_reg || sent_new_reg;
   wire peer_reset_fatal = peer_fresh && peer_committed;
   wire refresh = peer_fresh && !peer_committed;
@@ -251,6 +255,26 @@ module tlr_init #(
         timer_reg <= 0;
       end else begin
         timer_reg <= timer_reg + 1'b1;
+      end
+    end
+  end
+
+  // Count down the hold-off after a link reset
+  //
+  // The flag is registered from the count, so it covers the verdicts of init
+  // flits whose last beat arrived in the link reset cycle and the following
+  // init_holdoff - 1 cycles. A reset by rst_n starts no hold-off.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      holdoff_count_reg <= 0;
+      holdoff_reg <= 1'b0;
+    end else if (link_reset) begin
+      holdoff_count_reg <= init_holdoff;
+      holdoff_reg <= init_holdoff != 0;
+    end else begin
+      holdoff_reg <= holdoff_count_reg != 0;
+      if (holdoff_count_reg != 0) begin
+        holdoff_count_reg <= holdoff_count_reg - 1'b1;
       end
     end
   end

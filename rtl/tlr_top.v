@@ -55,6 +55,7 @@ module tlr_top #(
   wire                       link_reset;
   wire [RETRY_TIMEOUT_W-1:0] retry_timeout;
   wire [ INIT_TIMEOUT_W-1:0] init_timeout;
+  wire [ INIT_HOLDOFF_W-1:0] init_holdoff;
   wire                       inject_crc;
   wire                       inject_ecc_single;
   wire                       inject_ecc_double;
@@ -318,6 +319,7 @@ module tlr_top #(
       .tx_boundary       (tx_boundary),
       .tx_sel            (tx_sel),
       .init_timeout      (init_timeout),
+      .init_holdoff      (init_holdoff),
       .fatal_retry       (lrsm_fatal),
       .fatal_req_window  (req_window_error),
       .fatal_ack_range   (ack_error),
@@ -354,6 +356,7 @@ module tlr_top #(
       .link_reset       (link_reset),
       .retry_timeout    (retry_timeout),
       .init_timeout     (init_timeout),
+      .init_holdoff     (init_holdoff),
       .inject_crc       (inject_crc),
       .crc_injected     (crc_injected),
       .inject_ecc_single(inject_ecc_single),

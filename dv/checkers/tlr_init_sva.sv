@@ -17,6 +17,8 @@ module tlr_init_sva (
     input wire       tx_boundary,
     input wire [2:0] tx_sel,
 
+    input wire [15:0] init_holdoff,
+
     input wire fatal_retry,
     input wire fatal_req_window,
     input wire fatal_ack_range,
@@ -103,6 +105,29 @@ module tlr_init_sva (
       cause_low = CAUSE_NONE;
     end
   end
+
+  // Age the last link reset
+  reg holdoff_armed;
+  reg [INIT_HOLDOFF_W:0] holdoff_age;
+  reg [INIT_HOLDOFF_W-1:0] holdoff_length;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      holdoff_armed <= 1'b0;
+      holdoff_age <= 0;
+      holdoff_length <= 0;
+    end else if (link_reset) begin
+      holdoff_armed <= 1'b1;
+      holdoff_age <= 1;
+      holdoff_length <= init_holdoff;
+    end else if (holdoff_age != {(INIT_HOLDOFF_W + 1) {1'b1}}) begin
+      holdoff_age <= holdoff_age + 1'b1;
+    end
+  end
+
+  // A verdict comes two cycles after the flit's last beat, so the hold-off
+  // covers verdicts up to one cycle past its length.
+  wire holding = holdoff_armed && (holdoff_age <= {1'b0, holdoff_length} + 1'b1);
 
   // Flag the first cycle after a reset
   reg after_reset;
@@ -259,6 +284,20 @@ module tlr_init_sva (
       !committed
   ));
 
+  // Check the hold-off after a link reset
+  a_holdoff_unheard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      holding |-> init_fresh && !init_phase && !in_active && !in_fatal);
+
+  a_holdoff_drops_init :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      holding && rx_init |=> !init_phase && init_fresh);
+
+  a_holdoff_over :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !holding && in_init && init_fresh && !init_phase && rx_init && rx_fresh && quiet |=>
+      init_phase);
+
   // Forbid a timeout while fresh
   a_timeout_not_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) init_timeout_event |-> $past(
@@ -362,6 +401,7 @@ bind tlr_init tlr_init_sva u_init_sva (
     .rx_phase          (rx_phase),
     .tx_boundary       (tx_boundary),
     .tx_sel            (tx_sel),
+    .init_holdoff      (init_holdoff),
     .fatal_retry       (fatal_retry),
     .fatal_req_window  (fatal_req_window),
     .fatal_ack_range   (fatal_ack_range),
