@@ -955,6 +955,12 @@ task automatic case_link_drop_bringup_after_link_reset();
   // Wait out the channel before the link resets
   wait_cycles(u_chan_ab.delay + 100);
 
+  // Turn the init hold-off off at both ends. The channel is already empty, and
+  // B's hold-off would drop A's phase 0 flits until A is in phase 1, so B could
+  // never reach phase 1 ahead of A as this case needs.
+  reg_write(0, ADDR_INIT_HOLDOFF, 0);
+  reg_write(1, ADDR_INIT_HOLDOFF, 0);
+
   // Link reset A, then B, and bring A up first as after a late reset of B
   u_chan_ab.quiet = 1'b1;
   u_chan_ba.quiet = 1'b1;

@@ -20,6 +20,7 @@ localparam logic [11:0] ADDR_CNT_RETRAIN = 12'h030;
 localparam logic [11:0] ADDR_CNT_FATAL = 12'h034;
 localparam logic [11:0] ADDR_FIRST_ERR = 12'h040;
 localparam logic [11:0] ADDR_FATAL_LOG = 12'h044;
+localparam logic [11:0] ADDR_INIT_HOLDOFF = 12'h050;
 
 localparam int STATE_DOWN = 0;
 localparam int STATE_INIT = 1;
