@@ -22,9 +22,9 @@ Results
 ================  ==============================================  =========  ===========  =====
 Run               Size                                            States     Rules fired  Time
 ================  ==============================================  =========  ===========  =====
-tlr_msg           2-bit sequence, window 2, channel 2, 2 losses,  3,883,331  12,073,927   189 s
+tlr_msg           2-bit sequence, window 2, channel 2, 2 losses,  3,145,372  10,163,085   173 s
                   one reset or link drop, 2 tries, 1 retrain
-tlr_msg_escalate  as tlr_msg, with 3 losses, no reset or drop,    1,588,767  5,345,267    85 s
+tlr_msg_escalate  as tlr_msg, with 3 losses, no reset or drop,    1,581,442  5,365,883    95 s
                   1 try, 1 retrain
 tlr_pipe          2-bit sequence, window 2, FIFO of 4 beats       224,927    4,145,460    93 s
 ================  ==============================================  =========  ===========  =====
@@ -34,6 +34,11 @@ specification`_. The script derives ``tlr_msg_escalate`` from ``tlr_msg.m`` by
 changing four constants, so that a retry escalates to a retrain and meets an
 error after it within the time limit. Times are for one core of the project
 machine.
+
+The two message model runs are of the model with the init hold-off. A copy
+of it in which an end takes init flits during its hold-off fails the first run
+on the invariant that the acknowledge pointer never passes the far end's
+delivery.
 
 A window of 2 with 2-bit sequence numbers is the smallest size at which the
 duplicate range (``d`` of 2 or 3) and the lost range (``d`` of 1) are both
@@ -62,7 +67,8 @@ The model contains:
 - a new flit taken in two steps (beat 0, then beats 1 to 3), so that the link
   can leave ACTIVE in between;
 - a reset of one end by ``rst_n``, a link drop at one end or at both, and a
-  software link reset of a fatal end;
+  software link reset of a fatal end at any step, followed by the init
+  hold-off, in which the end drops received init flits;
 - up to two lost or corrupted flits (a corrupted flit is seen as a bad CRC).
 
 Every flit carries a tag (its sequence number plus one generation bit) for the
@@ -92,8 +98,10 @@ The model leaves out:
 - timing. The retry timer expires only after its request has been answered or
   lost and every answer has arrived, including the flit that follows a retry
   acknowledge, and only while the peer is active or fatal. The init timer
-  expires only while the peer is fatal. Software link resets a fatal end only
-  after its own flits and the peer's init flits have left the channel;
+  expires only while the peer is fatal. The init hold-off after a link reset
+  ends at any step after the end's own flits sent before the reset have been
+  received, and then the peer's flits sent before it received the last of
+  them, which is what an ``INIT_HOLDOFF`` of at least a round trip gives;
 - CRC and ECC injection, ECC errors and poisoned replays, and the registers.
 
 Pipeline model
@@ -221,10 +229,13 @@ interface specification.
    fresh phase 0 flit. An ACTIVE end ignores phase 1 init flits.
 7. The init timeout runs only in a non-fresh INIT. A fresh end keeps sending
    until its peer answers.
-8. Software must wait at least one channel delay after a fatal error, and
-   until the peer has stopped sending init flits, before it sets the link
-   reset bit. The models assume this, and a stale phase 1 init flit otherwise
-   breaks the exchange (see `What the models found`_).
+8. After a link reset the end drops received init flits until every flit
+   that the peer sent before it had received the end's last flit from before
+   the reset has arrived, and keeps sending its own phase 0 flits meanwhile.
+   Without this, a stale phase 1 init flit breaks the exchange (see
+   `What the models found`_). The message model checks that an end in its
+   hold-off has taken no flit, and software may link reset a fatal end at any
+   step.
 9. A reset end that never gets a phase 0 flit through to its peer is caught
    only by an acknowledge range or init window fatal error at the reset end.
    No data is lost or duplicated, and the link recovers after two link resets.

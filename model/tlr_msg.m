@@ -62,6 +62,7 @@ type
     heard_noninit: boolean;
     sent_new: boolean;
     answered: boolean;
+    holdoff: boolean;
 
     -- transmit and replay buffer, pointers held as tags
     wr: tag_t;
@@ -91,6 +92,12 @@ var
   node: array[end_t] of node_t;
   chan: array[end_t] of chan_t;
   delivered: array[end_t] of tag_t;
+
+  -- During an end's hold-off: the flits at the head of its own channel that
+  -- it sent before the link reset, and then the flits at the head of the
+  -- peer's channel that the peer sent before it received the last of those
+  old_flits: array[end_t] of fill_t;
+  echo_flits: array[end_t] of fill_t;
   link_up: boolean;
   losses_left: 0..LOSS_BUDGET;
   resets_left: 0..1;
@@ -197,6 +204,10 @@ begin
     if n.link != FATAL then
       n.cause := CAUSE_NONE;
     end;
+    if !n.holdoff then
+      old_flits[i] := 0;
+      echo_flits[i] := 0;
+    end;
   end;
 end;
 
@@ -219,8 +230,27 @@ begin
   node[c].answered := f.kind != RETRY_ACK;
 end;
 
+-- Count down the hold-off's flits as they leave the head of channel c
+procedure age_holdoff(c: end_t; gone: fill_t);
+begin
+  if echo_flits[peer(c)] > gone then
+    echo_flits[peer(c)] := echo_flits[peer(c)] - gone;
+  else
+    echo_flits[peer(c)] := 0;
+  end;
+  if old_flits[c] > 0 then
+    if old_flits[c] > gone then
+      old_flits[c] := old_flits[c] - gone;
+    else
+      old_flits[c] := 0;
+      echo_flits[c] := chan[peer(c)].fill;
+    end;
+  end;
+end;
+
 procedure remove(c: end_t; s: slot_t);
 begin
+  assert s = 0 "flit taken from inside a channel";
   for k: slot_t do
     if k >= s & k + 1 < chan[c].fill then
       chan[c].slot[k] := chan[c].slot[k + 1];
@@ -228,12 +258,14 @@ begin
   end;
   chan[c].fill := chan[c].fill - 1;
   tidy_chan(c);
+  age_holdoff(c, 1);
 end;
 
 procedure flush(c: end_t);
 begin
   chan[c].fill := 0;
   tidy_chan(c);
+  age_holdoff(c, CHAN_CAP);
 end;
 
 -- Header stamp
@@ -283,6 +315,7 @@ begin
     n.heard_noninit := false;
     n.sent_new := false;
     n.answered := true;
+    n.holdoff := false;
     n.wr := 0;
     n.ackp := 0;
     n.rp := 0;
@@ -460,7 +493,7 @@ begin
   end;
 end;
 
-procedure receive_other(i: end_t; f: flit_t);
+procedure receive_other(i: end_t; f: flit_t; stale: boolean);
 var
   d: seq_t;
   x: seq_t;
@@ -482,10 +515,15 @@ begin
     case PROTOCOL:
       d := seq_diff(f.seq, n.rx_expected);
       if d = 0 then
-        assert f.tag = delivered[peer(i)] "delivered out of order or twice";
         assert !f.torn "delivered a flit with stale beats";
-        assert tag_diff(node[peer(i)].wr, f.tag) >= 1 "delivered a flit never sent";
-        delivered[peer(i)] := tag_add(delivered[peer(i)], 1);
+
+        -- A flit the peer sent before its link reset belongs to the log of
+        -- its fatal error, which names it as possibly delivered
+        if !stale then
+          assert f.tag = delivered[peer(i)] "delivered out of order or twice";
+          assert tag_diff(node[peer(i)].wr, f.tag) >= 1 "delivered a flit never sent";
+          delivered[peer(i)] := tag_add(delivered[peer(i)], 1);
+        end;
         n.rx_expected := (n.rx_expected + 1) % SEQ_MOD;
         n.rx_ack_valid := true;
         retry_success(i);
@@ -609,6 +647,10 @@ begin
   for i: end_t do
     undefine node[i];
     chan[i].fill := 0;
+    old_flits[i] := 0;
+    echo_flits[i] := 0;
+  end;
+  for i: end_t do
     tidy_chan(i);
     clear_link(i);
     tidy(i);
@@ -668,17 +710,21 @@ ruleset i: end_t do
   ==>
   var
     f: flit_t;
+    stale: boolean;
   begin
     f := chan[peer(i)].slot[0];
+    stale := node[peer(i)].holdoff & old_flits[peer(i)] > 0;
     remove(peer(i), 0);
     alias n: node[i] do
       if n.link = INIT | n.link = ACTIVE then
         if f.kind = BAD then
           retry_fail(i);
         elsif f.kind = INIT_FLIT then
-          receive_init(i, f);
+          if !n.holdoff then
+            receive_init(i, f);
+          end;
         elsif n.link = ACTIVE | n.phase then
-          receive_other(i, f);
+          receive_other(i, f, stale);
         end;
       end;
     end;
@@ -748,15 +794,30 @@ ruleset i: end_t do
     tidy(i);
   end;
 
-  -- Software takes far longer than a channel delay to read the fatal log,
-  -- so the flits sent before the fatal error have left the channel. A stale
-  -- phase 1 init flit from the peer must also be gone, or it would complete
-  -- the new exchange before the peer has seen a fresh phase 0 flit.
+  -- Software may link reset a fatal end at any time. The end's flits sent
+  -- before the reset can still be in its channel, and the peer's flits sent
+  -- before it received them can follow them into this end.
   rule "software link reset of fatal end"
-    node[i].link = FATAL & chan[i].fill = 0 & !in_flight(peer(i), INIT_FLIT)
+    node[i].link = FATAL
   ==>
   begin
     clear_link(i);
+    node[i].holdoff := true;
+    old_flits[i] := chan[i].fill;
+    echo_flits[i] := 0;
+    if old_flits[i] = 0 then
+      echo_flits[i] := chan[peer(i)].fill;
+    end;
+    tidy(i);
+  end;
+
+  -- INIT_HOLDOFF covers a round trip, so the hold-off ends only once every
+  -- flit counted above has arrived, and at any time after that.
+  rule "hold-off ends"
+    node[i].holdoff & old_flits[i] = 0 & echo_flits[i] = 0
+  ==>
+  begin
+    node[i].holdoff := false;
     tidy(i);
   end;
 
@@ -835,6 +896,12 @@ invariant "at most a window outstanding"
 invariant "replay stays within the buffer"
   forall i: end_t do
     tag_diff(node[i].wr, node[i].rp) <= WINDOW
+  end;
+
+invariant "an end in its hold-off has taken no flit"
+  forall i: end_t do
+    node[i].holdoff ->
+      (node[i].fresh & !node[i].phase & node[i].link != ACTIVE & node[i].link != FATAL)
   end;
 
 invariant "fatal only after a reset or a link drop"
