@@ -196,9 +196,12 @@ The models in ``model/`` found the faults below beyond those already listed.
        exchange are still in the channel completes the new exchange on a stale
        flit, and an old acknowledge frees a flit that was never delivered.
      - high
-     - None in the design. Software must wait one channel delay plus 20 cycles
-       after a fatal error before the link reset, as the specification states.
-     - ``case_link_reset_stale_init`` (with the wait)
+     - After a link reset the end ignores init flits for ``INIT_HOLDOFF``
+       cycles (256 by default), which must cover the round trip, and keeps
+       sending its own phase 0 flits. Software no longer waits.
+     - ``case_link_reset_stale_init`` (with the wait), assertions
+       ``a_holdoff_unheard``, ``a_holdoff_drops_init`` and
+       ``a_holdoff_over``, the message model
    * - M4
      - A reset end whose first phase 0 flits are lost never sends phase 0, so
        its peer never sees the reset.

@@ -112,14 +112,16 @@ fails a test that misses one.
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
 come from one run of `.ci/run` on this repository, on the 8-core machine with a
-layout running beside it. `make model` ran on the models of this state.
+layout running beside it. `make model` ran on the models of this state. The
+message model and its escalation run were run again after the init hold-off
+was added to the message model, and took 173 s and 95 s with
+`MODEL_TIME_LIMIT=1200`. The pipeline model did not change, and its run took
+270 s of wall time on a machine loaded about twice over.
 `make synth` and `make gls` ran on the RTL of this state before `tlr_rrsm`
-lost a register that duplicated its rewind target. ABC proved the
+lost a register that duplicated its rewind target, and before the init
+hold-off was added. ABC proved the
 `tlr_rrsm` of that run and the present one equivalent, so the netlist was not
-rebuilt. The three model runs took 814 s, 171 s and 270 s
-of wall time on a machine loaded about twice over, past the five-minute limit
-that `model/run.sh` sets by default for the first (it was run with
-`MODEL_TIME_LIMIT=1200`). Its processor time was 179 s. The synthesis figures are for the netlist
+rebuilt. The synthesis figures are for the netlist
 before placement, with ideal clocks and no wire load, timed on data pins with
 the reset input excluded.
 
@@ -189,9 +191,13 @@ not done.
   cells that Yosys builds from their Liberty functions. `make gls` uses the
   latter, and the cause was not found.
 - Only `err_random` and `err_ecc_single` run at gate level.
-- After a fatal error, software must wait one channel delay plus 20 cycles
-  before the link reset, or a stale init flit of the old exchange can complete
-  the new one (found by the message model, stated in the specification).
+- A reset of one end alone by `rst_n` starts no init hold-off, so the reset
+  end can still complete its exchange on an init flit that its peer sent before
+  the reset. The peer then declares fatal, and the link may need a link reset
+  of both ends. A link reset of the reset end right after `rst_n` avoids this.
+- No test yet link resets an end within a round trip of its fatal error. The
+  init hold-off is checked by the assertions of `tlr_init_sva` in the tests
+  that link reset an end, and by the message model.
 - A reset end whose phase 0 init flits are all lost is detected only by its
   own acknowledge-range or init-window fatal error, and the link then needs two
   link resets.
