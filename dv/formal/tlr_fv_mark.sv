@@ -250,4 +250,475 @@ module tlr_fv_mark (
     end
   end
 
+  // Follow the marked flit into A's buffer and retire its number when A
+  // assigns it again
+  reg mark_numbered_reg;
+  reg mark_retired_reg;
+  reg [SEQ_W-1:0] mark_seq_reg;
+
+  wire [SEQ_W-1:0] a_wr = u_a.u_rbuf.wr_ptr_reg;
+  wire [SEQ_W-1:0] a_ack = u_a.u_rbuf.ack_ptr_reg;
+  wire [SEQ_W-1:0] b_exp = u_b.u_rx.expected_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_numbered_reg <= 1'b0;
+      mark_retired_reg <= 1'b0;
+    end else if (u_a.buf_wr_first) begin
+      if (u_a.buf_wr_data[MARK_BIT] && !mark_numbered_reg) mark_numbered_reg <= 1'b1;
+      if (mark_numbered_reg && a_wr == mark_seq_reg) mark_retired_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (u_a.buf_wr_first && u_a.buf_wr_data[MARK_BIT] && !mark_numbered_reg) mark_seq_reg <= a_wr;
+  end
+
+  // Place a copy of one of A's flits by its number
+  localparam SPAN_LOW = 6;
+  localparam ORDER_SLACK = 5;
+  localparam [3:0] TYPE_PROTOCOL = 4'h1;
+
+  function is_mark;
+    input [SEQ_W-1:0] seq;
+    begin
+      is_mark = mark_numbered_reg && !mark_retired_reg && seq == mark_seq_reg;
+    end
+  endfunction
+
+  function [4:0] span_offset;
+    input [SEQ_W-1:0] seq;
+    begin
+      span_offset = {1'b0, seq - b_exp + SPAN_LOW[SEQ_W-1:0]};
+    end
+  endfunction
+
+  function in_span;
+    input [SEQ_W-1:0] seq;
+    begin
+      in_span = span_offset(seq) < span_offset(a_wr);
+    end
+  endfunction
+
+  // A header word as the buffer keeps it, zero before its first write
+  function word_ok;
+    input [39:0] word;
+    begin
+      word_ok = word == 40'd0 || (word[3:0] == TYPE_PROTOCOL && word[31:8] == 24'd0 &&
+          word[39:33] == 7'd0 && in_span(word[7:4]) && word[MARK_BIT] == is_mark(word[7:4]));
+    end
+  endfunction
+
+  // A first beat on its way, whatever its type
+  function beat_ok;
+    input [39:0] beat;
+    begin
+      beat_ok = beat[3:0] == TYPE_PROTOCOL ?
+          (beat[11:8] == 4'd0 && in_span(beat[7:4]) && beat[MARK_BIT] == is_mark(beat[7:4])) :
+          !beat[MARK_BIT];
+    end
+  endfunction
+
+  // Collect the protocol copies in flight, far end first
+  localparam COPIES = 10;
+  wire [COPIES-1:0] copy_valid;
+  wire [SEQ_W-1:0] copy_seq[0:COPIES-1];
+
+  wire b_framing = u_b.u_rx.beat_reg != 2'd0;
+  wire b_in_first = u_b.u_rx.in_valid_reg && u_b.u_rx.in_sof_reg;
+  wire a_out_first = u_a.u_tx.out_valid_reg && u_a.u_tx.out_sof_reg;
+  wire a_head_first = u_a.u_tx.head_valid_reg && u_a.u_tx.head_beat_reg == 2'd0;
+  wire a_head_fresh_new = a_head_first && u_a.u_tx.head_fresh_reg && u_a.u_tx.head_src_reg == 3'd4;
+  wire a_skid_first = u_a.u_tx.skid_valid_reg && u_a.u_tx.skid_first_reg;
+  wire [1:0] a_fifo_rd = u_a.u_rbuf.u_fifo.rd_index_reg;
+  wire [2:0] a_fifo_count = u_a.u_rbuf.u_fifo.count_reg;
+  wire a_sram_first = u_a.u_rbuf.sram_valid_reg && u_a.u_rbuf.sram_sof_reg;
+  wire a_corr_first = u_a.u_rbuf.corr_valid_reg && u_a.u_rbuf.corr_sof_reg;
+  wire [39:0] a_sram_word = u_a.u_rbuf.u_sram.u_data_lo.rd_keep_reg;
+
+  assign copy_valid[0] = b_framing && u_b.u_rx.hdr_protocol_reg;
+  assign copy_seq[0] = u_b.u_rx.hdr_seq_reg;
+  assign copy_valid[1] = b_in_first && u_b.u_rx.in_data_reg[3:0] == TYPE_PROTOCOL;
+  assign copy_seq[1] = u_b.u_rx.in_data_reg[7:4];
+  assign copy_valid[2] = a_out_first && u_a.u_tx.out_data_reg[3:0] == TYPE_PROTOCOL;
+  assign copy_seq[2] = u_a.u_tx.out_data_reg[7:4];
+  assign copy_valid[3] = a_head_first && !a_head_fresh_new &&
+      u_a.u_tx.head_data_reg[3:0] == TYPE_PROTOCOL;
+  assign copy_seq[3] = u_a.u_tx.head_data_reg[7:4];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < 4; entry = entry + 1) begin : g_fifo
+      wire [1:0] index = a_fifo_rd + entry;
+      wire [513:0] data = u_a.u_rbuf.u_fifo.mem_reg[index];
+      assign copy_valid[4+entry] = entry < a_fifo_count && data[512] && data[3:0] == TYPE_PROTOCOL;
+      assign copy_seq[4+entry] = data[7:4];
+
+      always @(posedge clk) begin
+        if (rst_n && !fatal && entry < a_fifo_count) begin
+          i_fifo_word : assert (data[512] ? word_ok(data[39:0]) : data[39:0] == 40'd0);
+          i_fifo_clean : assert (!data[513]);
+        end
+      end
+    end
+  endgenerate
+
+  assign copy_valid[8] = a_corr_first && u_a.u_rbuf.corr_data_reg[3:0] == TYPE_PROTOCOL;
+  assign copy_seq[8] = u_a.u_rbuf.corr_data_reg[7:4];
+  assign copy_valid[9] = a_sram_first && a_sram_word[3:0] == TYPE_PROTOCOL;
+  assign copy_seq[9] = a_sram_word[7:4];
+
+  // Keep later copies at most ORDER_SLACK numbers behind earlier ones
+  genvar later;
+  genvar earlier;
+  generate
+    for (later = 1; later < COPIES; later = later + 1) begin : g_later
+      for (earlier = 0; earlier < later; earlier = earlier + 1) begin : g_earlier
+        always @(posedge clk) begin
+          if (rst_n && !fatal && copy_valid[later] && copy_valid[earlier]) begin
+            i_copy_order : assert (span_offset(copy_seq[later]) + ORDER_SLACK >=
+                span_offset(copy_seq[earlier]));
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Check the buffer words
+  genvar word;
+  generate
+    for (word = 0; word < 4; word = word + 1) begin : g_word
+      wire [39:0] data = u_a.u_rbuf.u_sram.u_data_lo.mem[word];
+
+      always @(posedge clk) begin
+        if (rst_n && !fatal) begin
+          i_word : assert (data == 40'd0 || (word_ok(data) && data[5:4] == word &&
+              a_wr - 4'd1 - data[7:4] < 4'd4));
+        end
+      end
+    end
+  endgenerate
+
+  // Sum the flits owed to B by where they are
+  wire [SEQ_W-1:0] b_owed_numbered = a_wr - b_exp;
+  wire b_out_first = u_b.u_rx.out_busy_reg && u_b.u_rx.out_beat_reg == 2'd0;
+  wire b_out_sof = u_b.u_rx.out_valid_reg && u_b.u_rx.out_sof_reg;
+  wire [OWED_W-1:0] a_pending = {3'd0, a_skid_first} + {3'd0, a_head_fresh_new};
+  wire [OWED_W-1:0] b_leaving = {3'd0, b_out_first} + {3'd0, b_out_sof};
+  wire mark_in_skid = a_skid_first && u_a.u_tx.skid_data_reg[MARK_BIT];
+  wire mark_in_head = a_head_fresh_new && u_a.u_tx.head_data_reg[MARK_BIT];
+  wire [SEQ_W-1:0] mark_distance = mark_seq_reg - b_exp;
+  wire mark_passed = !(mark_distance < b_owed_numbered);
+  wire [39:0] b_hold_first = u_b.u_rx.hold_reg[{u_b.u_rx.hold_wr_slot_reg, 2'd0}];
+  wire [39:0] b_out_hold = u_b.u_rx.hold_reg[{u_b.u_rx.out_slot_reg, 2'd0}];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      i_fatal : assert (!fatal_reg || fatal_now);
+
+      // Programmed registers
+      i_apb : assert (apb_step_reg <= 3'd4);
+      if (apb_step_reg == 3'd4) begin
+        i_retry_timeout_a : assert (u_a.u_csr.retry_timeout_reg == RETRY_TIMEOUT[15:0]);
+        i_retry_timeout_b : assert (u_b.u_csr.retry_timeout_reg == RETRY_TIMEOUT[15:0]);
+        i_init_timeout_a : assert (u_a.u_csr.init_timeout_reg == INIT_TIMEOUT[19:0]);
+        i_init_timeout_b : assert (u_b.u_csr.init_timeout_reg == INIT_TIMEOUT[19:0]);
+      end
+      i_quiet_csr : assert (!u_a.link_reset && !u_b.link_reset && !u_a.inject_crc &&
+          !u_b.inject_crc && !u_a.inject_ecc_single && !u_a.inject_ecc_double &&
+          !u_b.inject_ecc_single && !u_b.inject_ecc_double);
+
+      // Packer framing
+      i_frame_a : assert (u_a.u_tx.in_count_reg == beat_a_reg);
+      i_frame_b : assert (u_b.u_tx.in_count_reg == beat_b_reg);
+      if (u_a.u_tx.skid_valid_reg && !u_a.u_tx.skid_first_reg)
+        i_skid_body : assert (!u_a.u_tx.skid_data_reg[MARK_BIT]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !fatal) begin
+      // Window and far end's expected number
+      i_window : assert (a_wr - a_ack <= 4'd4);
+      i_window_pending : assert ({1'b0, a_wr - a_ack} + a_pending <= 5'd4);
+      if (u_a.u_tx.ready_reg && u_a.u_tx.in_count_reg == 2'd0)
+        i_window_ready : assert ({1'b0, a_wr - a_ack} + a_pending < 5'd4);
+      i_window_full : assert (u_a.u_rbuf.window_full_reg == (a_wr - a_ack == 4'd4));
+      i_expected : assert (b_exp - a_ack <= a_wr - a_ack);
+
+      // Flits owed and the place of the mark
+      i_owed : assert (owed_reg == {1'b0, b_owed_numbered} + a_pending + b_leaving);
+      i_leaving : assert (!(b_out_first && b_out_sof));
+      if (!marked_reg) i_unmarked : assert (!mark_numbered_reg && !mark_done_reg && ahead_reg == 4'd0);
+      if (mark_numbered_reg) i_numbered : assert (marked_reg);
+      if (mark_retired_reg) i_retired : assert (mark_done_reg);
+      if (mark_done_reg) i_done : assert (ahead_reg == 4'd0);
+      if (mark_in_skid || mark_in_head) i_pending_mark : assert (marked_reg && !mark_numbered_reg);
+      if (marked_reg && !mark_numbered_reg) begin
+        i_pending_one : assert (mark_in_skid != mark_in_head);
+        i_pending_ahead : assert (ahead_reg == {1'b0, b_owed_numbered} + b_leaving +
+            {3'd0, mark_in_skid && a_head_fresh_new});
+        i_pending_undone : assert (!mark_done_reg);
+      end
+      if (mark_numbered_reg && !mark_retired_reg && !mark_passed) begin
+        i_mark_ahead : assert (ahead_reg == {1'b0, mark_distance} + b_leaving);
+        i_mark_undone : assert (!mark_done_reg);
+      end
+      if (mark_numbered_reg && !mark_retired_reg && mark_passed && !mark_done_reg) begin
+        i_mark_leaving : assert (mark_seq_reg == b_exp - 4'd1 && b_leaving == 4'd1 &&
+            ahead_reg == 4'd0);
+      end
+
+      // Copies of A's flits
+      if (a_head_fresh_new) i_head_new : assert (u_a.u_tx.head_data_reg[3:0] == TYPE_PROTOCOL &&
+          u_a.u_tx.head_data_reg[7:4] == a_wr);
+      if (a_head_first && !a_head_fresh_new) i_head : assert (beat_ok(u_a.u_tx.head_data_reg[39:0]));
+      if (a_out_first) i_out : assert (beat_ok(u_a.u_tx.out_data_reg[39:0]));
+      if (b_in_first) i_in : assert (beat_ok(u_b.u_rx.in_data_reg[39:0]));
+      if (u_a.u_rbuf.sram_valid_reg) begin
+        i_sram_sof : assert (u_a.u_rbuf.sram_sof_reg == u_a.u_rbuf.u_sram.u_data_lo.rd_first_reg);
+        if (u_a.u_rbuf.sram_sof_reg) i_sram_word : assert (word_ok(a_sram_word));
+      end
+      if (u_a.u_rbuf.corr_valid_reg) begin
+        i_corr : assert (u_a.u_rbuf.corr_sof_reg ? word_ok(u_a.u_rbuf.corr_data_reg[39:0]) :
+            u_a.u_rbuf.corr_data_reg[39:0] == 40'd0);
+        i_corr_clean : assert (!u_a.u_rbuf.corr_poison_reg);
+      end
+      i_fifo_fill : assert ({1'b0, a_fifo_count} + {3'd0, u_a.u_rbuf.sram_valid_reg} +
+          {3'd0, u_a.u_rbuf.corr_valid_reg} <= 4'd4);
+
+      // Far end's framing, hold and delivery
+      if (b_framing && u_b.u_rx.hdr_protocol_reg) begin
+        i_frame_seq : assert (in_span(u_b.u_rx.hdr_seq_reg));
+        i_frame_order : assert (u_b.u_rx.hdr_in_order_reg == (u_b.u_rx.hdr_seq_reg == b_exp));
+        i_frame_hold : assert (b_hold_first[MARK_BIT] == is_mark(u_b.u_rx.hdr_seq_reg));
+      end
+      if (u_b.u_rx.out_busy_reg) begin
+        i_out_slot : assert (u_b.u_rx.out_slot_reg != u_b.u_rx.hold_wr_slot_reg);
+        i_out_frame : assert (u_b.u_rx.beat_reg <= u_b.u_rx.out_beat_reg);
+      end
+      if (b_out_first) i_out_hold : assert (b_out_hold[MARK_BIT] == is_mark(b_exp - 4'd1));
+      if (b_out_sof) begin
+        i_out_sof : assert (u_b.u_rx.out_busy_reg && u_b.u_rx.out_beat_reg == 2'd1);
+        i_out_data : assert (u_b.u_rx.out_data_reg[MARK_BIT] == is_mark(b_exp - 4'd1));
+      end
+    end
+  end
+
+  // Collect B's acknowledges in flight, A's receiver first
+  localparam ACKS = 5;
+  wire [ACKS-1:0] ack_valid;
+  wire [SEQ_W-1:0] ack_seq[0:ACKS-1];
+
+  assign ack_valid[0] = u_a.u_rx.ack_reg;
+  assign ack_seq[0] = u_a.u_rx.ack_seq_reg;
+  assign ack_valid[1] = u_a.u_rx.beat_reg != 2'd0 && u_a.u_rx.hdr_ack_valid_reg;
+  assign ack_seq[1] = u_a.u_rx.hdr_ack_reg;
+  assign ack_valid[2] = u_a.u_rx.in_valid_reg && u_a.u_rx.in_sof_reg && u_a.u_rx.in_data_reg[20];
+  assign ack_seq[2] = u_a.u_rx.in_data_reg[15:12];
+  assign ack_valid[3] = u_b.u_tx.out_valid_reg && u_b.u_tx.out_sof_reg && u_b.u_tx.out_data_reg[20];
+  assign ack_seq[3] = u_b.u_tx.out_data_reg[15:12];
+  assign ack_valid[4] = u_b.u_tx.head_valid_reg && u_b.u_tx.head_beat_reg == 2'd0 &&
+      u_b.u_tx.head_data_reg[20];
+  assign ack_seq[4] = u_b.u_tx.head_data_reg[15:12];
+
+  // Keep every acknowledge between A's last one and B's expected number, in order
+  generate
+    for (later = 0; later < ACKS; later = later + 1) begin : g_ack
+      always @(posedge clk) begin
+        if (rst_n && !fatal && ack_valid[later]) begin
+          i_ack_range : assert (ack_seq[later] + 4'd1 - a_ack <= b_exp - a_ack);
+        end
+      end
+
+      for (earlier = 0; earlier < later; earlier = earlier + 1) begin : g_ack_earlier
+        always @(posedge clk) begin
+          if (rst_n && !fatal && ack_valid[later] && ack_valid[earlier]) begin
+            i_ack_order : assert (ack_seq[later] + 4'd1 - a_ack >= ack_seq[earlier] + 4'd1 - a_ack);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Keep the payload zero outside the header and the mark, as the buffer
+  // model requires
+  localparam [511:0] MARK_MASK = 512'd1 << MARK_BIT;
+
+  generate
+    for (entry = 0; entry < 4; entry = entry + 1) begin : g_fifo_zero
+      always @(posedge clk) begin
+        if (rst_n) begin
+          i_fifo_high_a : assert (u_a.u_rbuf.u_fifo.mem_reg[entry][511:40] == 472'd0);
+          i_fifo_high_b : assert (u_b.u_rbuf.u_fifo.mem_reg[entry][511:40] == 472'd0);
+          i_ram_high_a : assert (u_a.u_rbuf.u_sram.u_data_hi.mem[entry] == 40'd0);
+          i_ram_high_b : assert (u_b.u_rbuf.u_sram.u_data_hi.mem[entry] == 40'd0);
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      i_skid_zero_a : assert ((u_a.u_tx.skid_data_reg & ~MARK_MASK) == 512'd0);
+      i_skid_zero_b : assert (u_b.u_tx.skid_data_reg == 512'd0);
+      i_head_high_a : assert (u_a.u_tx.head_data_reg[511:40] == 472'd0);
+      i_head_high_b : assert (u_b.u_tx.head_data_reg[511:40] == 472'd0);
+      if (u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == 3'd4 && u_a.u_tx.head_beat_reg != 2'd0)
+        i_head_body_a : assert (u_a.u_tx.head_data_reg[39:0] == 40'd0);
+      if (u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == 3'd4 && u_b.u_tx.head_beat_reg != 2'd0)
+        i_head_body_b : assert (u_b.u_tx.head_data_reg[39:0] == 40'd0);
+      i_ram_read_high_a : assert (u_a.u_rbuf.u_sram.u_data_hi.rd_keep_reg == 40'd0);
+      i_ram_read_high_b : assert (u_b.u_rbuf.u_sram.u_data_hi.rd_keep_reg == 40'd0);
+      i_corr_high_a : assert (u_a.u_rbuf.corr_data_reg[511:40] == 472'd0);
+      i_corr_high_b : assert (u_b.u_rbuf.corr_data_reg[511:40] == 472'd0);
+      if (!u_b.u_rbuf.corr_sof_reg) i_corr_body_b : assert (u_b.u_rbuf.corr_data_reg[39:0] == 40'd0);
+      if (!u_a.u_rbuf.corr_sof_reg) i_corr_body_a : assert (u_a.u_rbuf.corr_data_reg[39:0] == 40'd0);
+      if (u_a.u_rbuf.sram_valid_reg) i_sram_first_a : assert (u_a.u_rbuf.sram_sof_reg == u_a.u_rbuf.u_sram.u_data_lo.rd_first_reg);
+      if (u_b.u_rbuf.sram_valid_reg) i_sram_first_b : assert (u_b.u_rbuf.sram_sof_reg == u_b.u_rbuf.u_sram.u_data_lo.rd_first_reg);
+    end
+  end
+
+  // Keep end a's replay stream in step with its flit beats
+  wire a_replay_head = u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == 3'd3 &&
+      u_a.u_tx.head_beat_reg != 2'd3;
+  wire [1:0] a_stream_beat = a_replay_head ? u_a.u_tx.head_beat_reg + 2'd1 : 2'd0;
+  wire [2:0] a_stream_count = u_a.u_rbuf.u_fifo.count_reg;
+  wire [1:0] a_corr_beat = a_stream_beat + a_stream_count[1:0];
+  wire [1:0] a_sram_beat = a_corr_beat + {1'b0, u_a.u_rbuf.corr_valid_reg};
+  wire [1:0] a_issue_beat = a_sram_beat + {1'b0, u_a.u_rbuf.sram_valid_reg};
+  wire a_stream_live = u_a.link_state == 3'd2 && !u_a.rewind_pending;
+
+  generate
+    for (entry = 0; entry < 4; entry = entry + 1) begin : g_a_stream
+      wire [1:0] index = u_a.u_rbuf.u_fifo.rd_index_reg + entry;
+      wire [1:0] beat = a_stream_beat + entry;
+
+      always @(posedge clk) begin
+        if (rst_n && a_stream_live && entry < a_stream_count) begin
+          i_a_stream_fifo : assert (u_a.u_rbuf.u_fifo.mem_reg[index][512] == (beat == 2'd0));
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      i_a_stream_fill : assert (a_stream_count <= 3'd4);
+      i_a_fifo_index : assert (u_a.u_rbuf.u_fifo.wr_index_reg ==
+          u_a.u_rbuf.u_fifo.rd_index_reg + a_stream_count[1:0]);
+      if (a_stream_live) begin
+        i_a_stream_issue : assert (u_a.u_rbuf.rd_beat_reg == a_issue_beat);
+        if (u_a.u_rbuf.corr_valid_reg)
+          i_a_stream_corr : assert (u_a.u_rbuf.corr_sof_reg == (a_corr_beat == 2'd0));
+        if (u_a.u_rbuf.sram_valid_reg)
+          i_a_stream_sram : assert (u_a.u_rbuf.sram_sof_reg == (a_sram_beat == 2'd0));
+      end
+    end
+  end
+
+  // Keep end b's replay stream in step with its flit beats
+  wire b_replay_head = u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == 3'd3 &&
+      u_b.u_tx.head_beat_reg != 2'd3;
+  wire [1:0] b_stream_beat = b_replay_head ? u_b.u_tx.head_beat_reg + 2'd1 : 2'd0;
+  wire [2:0] b_stream_count = u_b.u_rbuf.u_fifo.count_reg;
+  wire [1:0] b_corr_beat = b_stream_beat + b_stream_count[1:0];
+  wire [1:0] b_sram_beat = b_corr_beat + {1'b0, u_b.u_rbuf.corr_valid_reg};
+  wire [1:0] b_issue_beat = b_sram_beat + {1'b0, u_b.u_rbuf.sram_valid_reg};
+  wire b_stream_live = u_b.link_state == 3'd2 && !u_b.rewind_pending;
+
+  generate
+    for (entry = 0; entry < 4; entry = entry + 1) begin : g_b_stream
+      wire [1:0] index = u_b.u_rbuf.u_fifo.rd_index_reg + entry;
+      wire [1:0] beat = b_stream_beat + entry;
+
+      always @(posedge clk) begin
+        if (rst_n && b_stream_live && entry < b_stream_count) begin
+          i_b_stream_fifo : assert (u_b.u_rbuf.u_fifo.mem_reg[index][512] == (beat == 2'd0));
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      i_b_stream_fill : assert (b_stream_count <= 3'd4);
+      i_b_fifo_index : assert (u_b.u_rbuf.u_fifo.wr_index_reg ==
+          u_b.u_rbuf.u_fifo.rd_index_reg + b_stream_count[1:0]);
+      if (b_stream_live) begin
+        i_b_stream_issue : assert (u_b.u_rbuf.rd_beat_reg == b_issue_beat);
+        if (u_b.u_rbuf.corr_valid_reg)
+          i_b_stream_corr : assert (u_b.u_rbuf.corr_sof_reg == (b_corr_beat == 2'd0));
+        if (u_b.u_rbuf.sram_valid_reg)
+          i_b_stream_sram : assert (u_b.u_rbuf.sram_sof_reg == (b_sram_beat == 2'd0));
+      end
+    end
+  end
+
+  // Keep end a's packer beats in step with the flit in its head
+  wire a_new_open = u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == 3'd4 &&
+      u_a.u_tx.head_beat_reg != 2'd3;
+  wire [1:0] a_new_beat = a_new_open ? u_a.u_tx.head_beat_reg + 2'd1 : 2'd0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_a.link_state != 3'd4) begin
+      i_a_packer_count : assert (u_a.u_tx.in_count_reg ==
+          a_new_beat + {1'b0, u_a.u_tx.skid_valid_reg});
+      if (u_a.u_tx.skid_valid_reg)
+        i_a_packer_skid : assert (u_a.u_tx.skid_first_reg == (a_new_beat == 2'd0));
+    end
+  end
+
+  // Keep end b's packer beats in step with the flit in its head
+  wire b_new_open = u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == 3'd4 &&
+      u_b.u_tx.head_beat_reg != 2'd3;
+  wire [1:0] b_new_beat = b_new_open ? u_b.u_tx.head_beat_reg + 2'd1 : 2'd0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_b.link_state != 3'd4) begin
+      i_b_packer_count : assert (u_b.u_tx.in_count_reg ==
+          b_new_beat + {1'b0, u_b.u_tx.skid_valid_reg});
+      if (u_b.u_tx.skid_valid_reg)
+        i_b_packer_skid : assert (u_b.u_tx.skid_first_reg == (b_new_beat == 2'd0));
+    end
+  end
+
+  // Witness the mark delivered after the numbers wrapped and A replayed,
+  // which the reach task must find
+  reg [4:0] numbered_reg;
+  reg late_reg;
+  reg replayed_reg;
+  wire numbered_now = u_a.buf_wr_first;
+  wire wrapped = numbered_reg > 5'd16;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      numbered_reg <= 5'd0;
+      late_reg <= 1'b0;
+      replayed_reg <= 1'b0;
+    end else begin
+      if (numbered_now && numbered_reg != 5'd31) numbered_reg <= numbered_reg + 5'd1;
+      if (mark_take && wrapped) late_reg <= 1'b1;
+      if (u_a.rewind && late_reg) replayed_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !fatal) begin
+      w_mark_after_wrap : assert (!(deliver_mark && late_reg && replayed_reg));
+    end
+  end
+
+`ifdef MARK_GUIDE
+  // Steer the reach task to a long run with few faults. Only the witness is
+  // searched under these assumptions.
+  always @(*) begin
+    assume (offer_a);
+    assume (!offer_b);
+    assume (!corrupt_ab && !corrupt_ba && !drop_ba);
+    assume (ready_a && ready_b);
+    if (!wrapped) assume (!mark_now);
+  end
+`endif
+
 endmodule
