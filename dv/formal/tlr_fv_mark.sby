@@ -8,7 +8,7 @@ reach
 timeout 600
 pdr: mode prove
 kind: mode prove
-kind: depth 8
+kind: depth 4
 bmc: mode bmc
 bmc: depth 30
 reach: mode bmc
@@ -17,7 +17,7 @@ reach: expect fail
 
 [engines]
 pdr: abc pdr
-kind: smtbmc yices
+kind: smtbmc bitwuzla
 bmc: abc scorr; dc2; bmc3 -c
 reach: abc scorr; dc2; bmc3 -c
 

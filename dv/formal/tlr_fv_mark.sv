@@ -428,6 +428,12 @@ module tlr_fv_mark (
           !u_b.inject_crc && !u_a.inject_ecc_single && !u_a.inject_ecc_double &&
           !u_b.inject_ecc_single && !u_b.inject_ecc_double);
 
+      // Link state
+      if (u_a.link_activate) i_activate_a : assert (u_a.link_state == 3'd2 || u_a.link_state == 3'd4);
+      if (u_b.link_activate) i_activate_b : assert (u_b.link_state == 3'd2 || u_b.link_state == 3'd4);
+      i_state_a : assert (u_a.link_state <= 3'd4);
+      i_state_b : assert (u_b.link_state <= 3'd4);
+
       // Packer framing
       i_frame_a : assert (u_a.u_tx.in_count_reg == beat_a_reg);
       i_frame_b : assert (u_b.u_tx.in_count_reg == beat_b_reg);
