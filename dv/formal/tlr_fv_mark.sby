@@ -1,28 +1,22 @@
 [tasks]
-pdr
-kind
-bmc
+prove
 reach
 
 [options]
+# The reach task finds its witness at step 124, after 17 flits are numbered.
 timeout 600
-pdr: mode prove
-kind: mode prove
-kind: depth 4
-bmc: mode bmc
-bmc: depth 30
+prove: mode prove
+prove: depth 4
 reach: mode bmc
-reach: depth 130
+reach: depth 128
 reach: expect fail
 
 [engines]
-pdr: abc pdr
-kind: smtbmc bitwuzla
-bmc: abc scorr; dc2; bmc3 -c
+prove: smtbmc bitwuzla
 reach: abc scorr; dc2; bmc3 -c
 
 [script]
-~reach: read_slang -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_mark.sv
+prove: read_slang -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_mark.sv
 reach: read_slang -D MARK_GUIDE -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_mark.sv
 prep -top tlr_fv_mark
 flatten
@@ -32,9 +26,7 @@ setundef -zero -init
 opt_dff
 opt_clean
 opt -fast
-bmc: chformal -remove c:w_* c:i_*
-pdr: chformal -remove c:w_*
-kind: chformal -remove c:w_*
+prove: chformal -remove c:w_*
 reach: chformal -assert -remove c:* c:w_mark_after_wrap %d
 
 [files]

@@ -22,9 +22,13 @@ module tlr_fv_mark (
   localparam SEQ_W = 4;
   localparam WINDOW = 4;
   localparam MARK_BIT = 32;
+  localparam [3:0] TYPE_PROTOCOL = 4'h1;
   localparam OWED_W = 4;
   localparam [OWED_W-1:0] OWED_MAX = 4'd8;
+  localparam [2:0] LINK_ACTIVE = 3'd2;
   localparam [2:0] LINK_FATAL = 3'd4;
+  localparam [2:0] SRC_REPLAY = 3'd3;
+  localparam [2:0] SRC_NEW = 3'd4;
   localparam [11:0] REG_RETRY_TIMEOUT = 12'h008;
   localparam [11:0] REG_INIT_TIMEOUT = 12'h00C;
   localparam [31:0] RETRY_TIMEOUT = 32'd16;
@@ -277,8 +281,6 @@ module tlr_fv_mark (
   // Place a copy of one of A's flits by its number
   localparam SPAN_LOW = 6;
   localparam ORDER_SLACK = 5;
-  localparam [3:0] TYPE_PROTOCOL = 4'h1;
-
   function is_mark;
     input [SEQ_W-1:0] seq;
     begin
@@ -300,7 +302,7 @@ module tlr_fv_mark (
     end
   endfunction
 
-  // A header word as the buffer keeps it, zero before its first write
+  // Accept a header word as the buffer keeps it, or zero before its first write
   function word_ok;
     input [39:0] word;
     begin
@@ -309,7 +311,7 @@ module tlr_fv_mark (
     end
   endfunction
 
-  // A first beat on its way, whatever its type
+  // Accept a first beat on its way, whatever its type
   function beat_ok;
     input [39:0] beat;
     begin
@@ -328,7 +330,7 @@ module tlr_fv_mark (
   wire b_in_first = u_b.u_rx.in_valid_reg && u_b.u_rx.in_sof_reg;
   wire a_out_first = u_a.u_tx.out_valid_reg && u_a.u_tx.out_sof_reg;
   wire a_head_first = u_a.u_tx.head_valid_reg && u_a.u_tx.head_beat_reg == 2'd0;
-  wire a_head_fresh_new = a_head_first && u_a.u_tx.head_fresh_reg && u_a.u_tx.head_src_reg == 3'd4;
+  wire a_head_fresh_new = a_head_first && u_a.u_tx.head_fresh_reg && u_a.u_tx.head_src_reg == SRC_NEW;
   wire a_skid_first = u_a.u_tx.skid_valid_reg && u_a.u_tx.skid_first_reg;
   wire [1:0] a_fifo_rd = u_a.u_rbuf.u_fifo.rd_index_reg;
   wire [2:0] a_fifo_count = u_a.u_rbuf.u_fifo.count_reg;
@@ -429,10 +431,10 @@ module tlr_fv_mark (
           !u_b.inject_ecc_single && !u_b.inject_ecc_double);
 
       // Link state
-      if (u_a.link_activate) i_activate_a : assert (u_a.link_state == 3'd2 || u_a.link_state == 3'd4);
-      if (u_b.link_activate) i_activate_b : assert (u_b.link_state == 3'd2 || u_b.link_state == 3'd4);
-      i_state_a : assert (u_a.link_state <= 3'd4);
-      i_state_b : assert (u_b.link_state <= 3'd4);
+      if (u_a.link_activate) i_activate_a : assert (u_a.link_state == LINK_ACTIVE || u_a.link_state == LINK_FATAL);
+      if (u_b.link_activate) i_activate_b : assert (u_b.link_state == LINK_ACTIVE || u_b.link_state == LINK_FATAL);
+      i_state_a : assert (u_a.link_state <= LINK_FATAL);
+      i_state_b : assert (u_b.link_state <= LINK_FATAL);
 
       // Packer framing
       i_frame_a : assert (u_a.u_tx.in_count_reg == beat_a_reg);
@@ -570,9 +572,9 @@ module tlr_fv_mark (
       i_skid_zero_b : assert (u_b.u_tx.skid_data_reg == 512'd0);
       i_head_high_a : assert (u_a.u_tx.head_data_reg[511:40] == 472'd0);
       i_head_high_b : assert (u_b.u_tx.head_data_reg[511:40] == 472'd0);
-      if (u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == 3'd4 && u_a.u_tx.head_beat_reg != 2'd0)
+      if (u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == SRC_NEW && u_a.u_tx.head_beat_reg != 2'd0)
         i_head_body_a : assert (u_a.u_tx.head_data_reg[39:0] == 40'd0);
-      if (u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == 3'd4 && u_b.u_tx.head_beat_reg != 2'd0)
+      if (u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == SRC_NEW && u_b.u_tx.head_beat_reg != 2'd0)
         i_head_body_b : assert (u_b.u_tx.head_data_reg[39:0] == 40'd0);
       i_ram_read_high_a : assert (u_a.u_rbuf.u_sram.u_data_hi.rd_keep_reg == 40'd0);
       i_ram_read_high_b : assert (u_b.u_rbuf.u_sram.u_data_hi.rd_keep_reg == 40'd0);
@@ -585,15 +587,15 @@ module tlr_fv_mark (
     end
   end
 
-  // Keep end a's replay stream in step with its flit beats
-  wire a_replay_head = u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == 3'd3 &&
+  // Keep end A's replay stream in step with its flit beats
+  wire a_replay_head = u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == SRC_REPLAY &&
       u_a.u_tx.head_beat_reg != 2'd3;
   wire [1:0] a_stream_beat = a_replay_head ? u_a.u_tx.head_beat_reg + 2'd1 : 2'd0;
   wire [2:0] a_stream_count = u_a.u_rbuf.u_fifo.count_reg;
   wire [1:0] a_corr_beat = a_stream_beat + a_stream_count[1:0];
   wire [1:0] a_sram_beat = a_corr_beat + {1'b0, u_a.u_rbuf.corr_valid_reg};
   wire [1:0] a_issue_beat = a_sram_beat + {1'b0, u_a.u_rbuf.sram_valid_reg};
-  wire a_stream_live = u_a.link_state == 3'd2 && !u_a.rewind_pending;
+  wire a_stream_live = u_a.link_state == LINK_ACTIVE && !u_a.rewind_pending;
 
   generate
     for (entry = 0; entry < 4; entry = entry + 1) begin : g_a_stream
@@ -623,15 +625,15 @@ module tlr_fv_mark (
     end
   end
 
-  // Keep end b's replay stream in step with its flit beats
-  wire b_replay_head = u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == 3'd3 &&
+  // Keep end B's replay stream in step with its flit beats
+  wire b_replay_head = u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == SRC_REPLAY &&
       u_b.u_tx.head_beat_reg != 2'd3;
   wire [1:0] b_stream_beat = b_replay_head ? u_b.u_tx.head_beat_reg + 2'd1 : 2'd0;
   wire [2:0] b_stream_count = u_b.u_rbuf.u_fifo.count_reg;
   wire [1:0] b_corr_beat = b_stream_beat + b_stream_count[1:0];
   wire [1:0] b_sram_beat = b_corr_beat + {1'b0, u_b.u_rbuf.corr_valid_reg};
   wire [1:0] b_issue_beat = b_sram_beat + {1'b0, u_b.u_rbuf.sram_valid_reg};
-  wire b_stream_live = u_b.link_state == 3'd2 && !u_b.rewind_pending;
+  wire b_stream_live = u_b.link_state == LINK_ACTIVE && !u_b.rewind_pending;
 
   generate
     for (entry = 0; entry < 4; entry = entry + 1) begin : g_b_stream
@@ -661,13 +663,13 @@ module tlr_fv_mark (
     end
   end
 
-  // Keep end a's packer beats in step with the flit in its head
-  wire a_new_open = u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == 3'd4 &&
+  // Keep end A's packer beats in step with the flit in its head
+  wire a_new_open = u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == SRC_NEW &&
       u_a.u_tx.head_beat_reg != 2'd3;
   wire [1:0] a_new_beat = a_new_open ? u_a.u_tx.head_beat_reg + 2'd1 : 2'd0;
 
   always @(posedge clk) begin
-    if (rst_n && u_a.link_state != 3'd4) begin
+    if (rst_n && u_a.link_state != LINK_FATAL) begin
       i_a_packer_count : assert (u_a.u_tx.in_count_reg ==
           a_new_beat + {1'b0, u_a.u_tx.skid_valid_reg});
       if (u_a.u_tx.skid_valid_reg)
@@ -675,13 +677,13 @@ module tlr_fv_mark (
     end
   end
 
-  // Keep end b's packer beats in step with the flit in its head
-  wire b_new_open = u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == 3'd4 &&
+  // Keep end B's packer beats in step with the flit in its head
+  wire b_new_open = u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == SRC_NEW &&
       u_b.u_tx.head_beat_reg != 2'd3;
   wire [1:0] b_new_beat = b_new_open ? u_b.u_tx.head_beat_reg + 2'd1 : 2'd0;
 
   always @(posedge clk) begin
-    if (rst_n && u_b.link_state != 3'd4) begin
+    if (rst_n && u_b.link_state != LINK_FATAL) begin
       i_b_packer_count : assert (u_b.u_tx.in_count_reg ==
           b_new_beat + {1'b0, u_b.u_tx.skid_valid_reg});
       if (u_b.u_tx.skid_valid_reg)
