@@ -3,8 +3,10 @@ prove
 reach
 
 [options]
-# The reach task finds its witness at step 124, after 17 flits are numbered.
-timeout 600
+# The reach task finds its witness at step 124 in about 470 s, so it gets the
+# usual limit to stay clear of a loaded machine.
+prove: timeout 600
+reach: timeout 900
 prove: mode prove
 prove: depth 4
 reach: mode bmc
