@@ -278,7 +278,9 @@ module tlr_fv_mark (
     if (u_a.buf_wr_first && u_a.buf_wr_data[MARK_BIT] && !mark_numbered_reg) mark_seq_reg <= a_wr;
   end
 
-  // Place a copy of one of A's flits by its number
+  // Place a copy of one of A's flits by its number. Copies lag B's expected
+  // number by at most SPAN_LOW and A's write pointer leads it by at most
+  // WINDOW, so a number in flight names one flit until A assigns it again.
   localparam SPAN_LOW = 6;
   localparam ORDER_SLACK = 5;
   function is_mark;
