@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 RTL_FILES := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/tlr.f)
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage model formal synth pnr gls mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage model formal synth budget pnr gls mutants clean
 
 all: lint elab test
 
@@ -52,7 +52,11 @@ formal:
 synth:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/synth bash scripts/synth.sh
 
-# Lay out each unit of tlr_top, or those named in UNITS
+# Derive the unit port budgets in syn/unit_budget.tcl from the synthesized top
+budget:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/budget bash scripts/budget.sh
+
+# Lay out tlr_top and each of its units, or those named in UNITS
 pnr:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/pnr $(if $(UNITS),UNITS="$(UNITS)") bash scripts/pnr.sh
 

@@ -1,0 +1,354 @@
+#!/usr/bin/env python3
+# Unit port budgets of tlr_top
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+
+PERIOD = 1875.0
+TOP_SHARE = 0.30
+TOP_INPUT = TOP_SHARE * PERIOD
+TOP_OUTPUT = PERIOD - TOP_SHARE * PERIOD
+BIT = re.compile(r"\[\d+\]$")
+
+
+class GraphError(Exception):
+    pass
+
+
+def bus(name):
+    return BIT.sub("", name)
+
+
+def read_graph(path):
+    units = {}
+    pins = []
+    top_ports = {}
+    reg_out = {}
+    in_reg = {}
+    in_out = {}
+    with open(path) as graph:
+        for number, line in enumerate(graph, 1):
+            fields = line.split()
+            kind = fields[0] if fields else ""
+            if kind == "unit" and len(fields) == 3:
+                units[fields[1]] = fields[2].split("$")[0]
+            elif kind == "pin" and len(fields) == 5:
+                pins.append(fields[1:])
+            elif kind == "top" and len(fields) == 3:
+                top_ports[bus(fields[2])] = fields[1]
+            elif kind == "reg_out" and len(fields) == 4:
+                reg_out[(fields[1], fields[2])] = float(fields[3])
+            elif kind == "in_reg" and len(fields) == 4:
+                in_reg[(fields[1], fields[2])] = float(fields[3])
+            elif kind == "in_out" and len(fields) == 5:
+                in_out[(fields[1], fields[2], fields[3])] = float(fields[4])
+            else:
+                raise GraphError(f"{path}:{number}: unparsed line {line.rstrip()!r}")
+    if not units:
+        raise GraphError(f"{path}: no units")
+    return units, pins, top_ports, reg_out, in_reg, in_out
+
+
+class Net:
+    def __init__(self, name):
+        self.name = name
+        self.driver = None
+        self.loads = []
+        self.top_input = False
+        self.top_output = False
+        self.fixed = None
+        self.budget = None
+
+    def wire(self, allowance):
+        return 0.0 if self.top_input else allowance
+
+
+def build_nets(units, pins, top_ports):
+    nets = {}
+    port_net = {}
+
+    # Map every unit port bus to one top-level net bus
+    for instance, direction, port, net_bit in pins:
+        key = (instance, bus(port))
+        net_name = bus(net_bit) if net_bit != "-" else f"{instance}/{bus(port)}"
+        if port_net.setdefault(key, (direction, net_name)) != (direction, net_name):
+            raise GraphError(f"{instance}/{bus(port)} spans more than one net")
+    for (instance, port), (direction, net_name) in port_net.items():
+        net = nets.setdefault(net_name, Net(net_name))
+        if direction == "output":
+            if net.driver is not None:
+                raise GraphError(f"net {net_name} has two drivers")
+            net.driver = (instance, port)
+        elif direction == "input":
+            net.loads.append((instance, port))
+        else:
+            raise GraphError(f"{instance}/{port} has direction {direction}")
+
+    # Mark the nets on the top's own ports
+    for name, direction in top_ports.items():
+        if name not in nets:
+            continue
+        if direction == "input":
+            nets[name].top_input = True
+        else:
+            nets[name].top_output = True
+    for net in nets.values():
+        if net.driver is None and not net.top_input:
+            raise GraphError(f"net {net.name} has no driver")
+    return nets, port_net
+
+
+class Budget:
+    def __init__(self, nets, port_net, reg_out, in_reg, in_out, allowance):
+        self.nets = nets
+        self.allowance = allowance
+        self.net_of = {key: net for key, (_, net) in port_net.items()}
+        self.starts = defaultdict(list)
+        self.ends = defaultdict(list)
+        self.forward = defaultdict(list)
+        self.backward = defaultdict(list)
+        for (instance, port), delay in reg_out.items():
+            self.starts[self.net_of[(instance, port)]].append((instance, delay))
+        for (instance, port), delay in in_reg.items():
+            self.ends[self.net_of[(instance, port)]].append((instance, delay))
+        for (instance, source, target), delay in in_out.items():
+            source_net = self.net_of[(instance, source)]
+            target_net = self.net_of[(instance, target)]
+            self.forward[source_net].append((target_net, instance, delay))
+            self.backward[target_net].append((source_net, instance, delay))
+        self.order = self.topological_order()
+
+    def topological_order(self):
+        order = []
+        state = {}
+
+        def visit(name, trail):
+            if state.get(name) == "done":
+                return
+            if state.get(name) == "open":
+                raise GraphError("combinational loop through " + " -> ".join(trail + [name]))
+            state[name] = "open"
+            for source, _, _ in self.backward[name]:
+                visit(source, trail + [name])
+            state[name] = "done"
+            order.append(name)
+
+        for name in sorted(self.nets):
+            visit(name, [])
+        return order
+
+    def wire(self, name):
+        return self.nets[name].wire(self.allowance)
+
+    # Find the earliest and latest budget point of every net
+    def window(self):
+        early = {}
+        late = {}
+        free_early = {}
+        free_late = {}
+        for name in self.order:
+            times = [delay for _, delay in self.starts[name]]
+            times += [early[source] + self.wire(source) + delay
+                      for source, _, delay in self.backward[name]]
+            free_early[name] = max(times, default=0.0)
+            fixed = self.nets[name].fixed
+            early[name] = free_early[name] if fixed is None else fixed
+        for name in reversed(self.order):
+            times = [PERIOD - self.wire(name) - delay for _, delay in self.ends[name]]
+            times += [late[target] - delay - self.wire(name)
+                      for target, _, delay in self.forward[name]]
+            if self.nets[name].top_output:
+                times.append(TOP_OUTPUT)
+            free_late[name] = min(times, default=PERIOD - self.wire(name))
+            fixed = self.nets[name].fixed
+            late[name] = free_late[name] if fixed is None else fixed
+        return early, late, free_early, free_late
+
+    # Trace the worst path through a net as segment delays between nets
+    def worst_path(self, name, early, late):
+        path = [name]
+        start = 0.0
+        current = name
+        while True:
+            choices = [(delay, None, delay) for _, delay in self.starts[current]]
+            choices += [(early[source] + self.wire(source) + delay, source, delay)
+                        for source, _, delay in self.backward[current]]
+            if not choices:
+                break
+            _, source, delay = max(choices, key=lambda choice: choice[0])
+            path.insert(0, delay)
+            if source is None:
+                break
+            if self.nets[source].fixed is not None:
+                start = self.nets[source].fixed + self.wire(source)
+                break
+            path.insert(0, source)
+            current = source
+
+        end = PERIOD - self.wire(name)
+        current = name
+        while True:
+            choices = [(PERIOD - self.wire(current) - delay, None, delay)
+                       for _, delay in self.ends[current]]
+            choices += [(late[target] - delay - self.wire(current), target, delay)
+                        for target, _, delay in self.forward[current]]
+            bound = min((choice[0] for choice in choices), default=None)
+            if self.nets[current].top_output and (bound is None or TOP_OUTPUT <= bound):
+                end = TOP_OUTPUT
+                break
+            if bound is None:
+                end = PERIOD - self.wire(current)
+                break
+            _, target, delay = min(choices, key=lambda choice: choice[0])
+            path.append(delay)
+            if target is None:
+                end = PERIOD
+                break
+            if self.nets[target].fixed is not None:
+                end = self.nets[target].fixed
+                break
+            path.append(target)
+            current = target
+        return start, path, end
+
+    # Share the slack of the path among its segments by delay
+    def assign(self, start, path, end):
+        segments = [item for item in path if not isinstance(item, str)]
+        wires = sum(self.wire(item) for item in path[:-1] if isinstance(item, str))
+        total = sum(segments)
+        slack = end - start - total - wires
+        time = start
+        for item in path:
+            if isinstance(item, str):
+                net = self.nets[item]
+                if net.fixed is None:
+                    net.fixed = round(time, 1)
+                time = net.fixed + self.wire(item)
+            else:
+                share = item / total if total > 0 else 1.0 / len(segments)
+                time += item + slack * share
+
+    def solve(self):
+        while True:
+            early, late, _, _ = self.window()
+            open_nets = [name for name in self.order if self.nets[name].fixed is None]
+            if not open_nets:
+                return
+            name = min(open_nets, key=lambda net: (late[net] - early[net], net))
+            self.assign(*self.worst_path(name, early, late))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Derive unit port budgets from tlr_top's timing graph")
+    parser.add_argument("graph")
+    parser.add_argument("table")
+    parser.add_argument("--wire", type=float, default=60.0)
+    parser.add_argument("--command", default="make budget")
+    args = parser.parse_args()
+
+    try:
+        units, pins, top_ports, reg_out, in_reg, in_out = read_graph(args.graph)
+        nets, port_net = build_nets(units, pins, top_ports)
+        budget = Budget(nets, port_net, reg_out, in_reg, in_out, args.wire)
+    except (GraphError, KeyError, ValueError) as error:
+        print(f"budget: FAIL, {error}")
+        return 1
+
+    # Pin the top's inputs to its 30% budget, and hold its outputs to it
+    for net in nets.values():
+        if net.top_input:
+            net.fixed = TOP_INPUT
+
+    # Report every net whose flat slack cannot cover its wire allowances
+    early, late, free_early, free_late = budget.window()
+    short = []
+    flat = []
+    print(f"budget: {len(units)} units, {len(nets)} nets, wire allowance {args.wire:g} ps")
+    for name in budget.order:
+        net = nets[name]
+        if net.fixed is None:
+            slack = late[name] - early[name]
+        else:
+            slack = min(free_late[name] - net.fixed, net.fixed - free_early[name])
+        flat.append((slack, name))
+        if slack < 0:
+            short.append((slack, name))
+    flat.sort()
+    print("budget: tightest nets (flat slack after wire allowances, ps)")
+    for slack, name in flat[:8]:
+        print(f"budget:   {slack:+8.1f}  {name}")
+    budget.solve()
+
+    # Check every segment against its synthesized delay
+    margins = []
+    for (instance, port), delay in reg_out.items():
+        net = nets[budget.net_of[(instance, port)]]
+        margins.append((net.fixed - delay, f"{units[instance]} register to {port}"))
+    for (instance, port), delay in in_reg.items():
+        net = nets[budget.net_of[(instance, port)]]
+        allowed = PERIOD - net.fixed - net.wire(args.wire)
+        margins.append((allowed - delay, f"{units[instance]} {port} to register"))
+    for (instance, source, target), delay in in_out.items():
+        source_net = nets[budget.net_of[(instance, source)]]
+        target_net = nets[budget.net_of[(instance, target)]]
+        allowed = target_net.fixed - source_net.fixed - source_net.wire(args.wire)
+        margins.append((allowed - delay, f"{units[instance]} {source} to {target}"))
+    margins.sort()
+    print("budget: tightest unit segments (budget less synthesized delay, ps)")
+    for margin, text in margins[:8]:
+        print(f"budget:   {margin:+8.1f}  {text}")
+
+    write_table(args, units, nets, port_net, reg_out, in_reg, in_out, budget)
+    print(f"budget: wrote {args.table}")
+
+    if short:
+        for slack, name in sorted(short):
+            print(f"budget: FAIL, net {name} has {slack:+.1f} ps of flat slack after "
+                  f"its {args.wire:g} ps wire allowances, which needs an RTL change")
+        return 1
+    print("budget: every unit-to-unit net covers its wire allowance")
+    return 0
+
+
+def write_table(args, units, nets, port_net, reg_out, in_reg, in_out, budget):
+    has_path = set()
+    for (instance, port) in list(reg_out) + list(in_reg):
+        has_path.add((instance, port))
+    for (instance, source, target) in in_out:
+        has_path.add((instance, source))
+        has_path.add((instance, target))
+    default = TOP_SHARE * PERIOD
+
+    lines = [
+        f"# Generated by scripts/budget.py ({args.command}) from the synthesized",
+        "# timing of tlr_top with its units kept. Do not edit.",
+        "",
+        f"set unit_budget_wire {args.wire:g}",
+        f"set unit_budget_default {default:g}",
+    ]
+    for instance in sorted(units, key=lambda name: units[name]):
+        module = units[instance]
+        lines += ["", f"# {module}"]
+        ports = sorted((direction, port, net_name)
+                       for (unit, port), (direction, net_name) in port_net.items()
+                       if unit == instance)
+        for direction, port, net_name in ports:
+            net = nets[net_name]
+            if (instance, port) not in has_path:
+                delay = default
+                note = "  ;# no path"
+            elif direction == "output":
+                delay = PERIOD - net.fixed
+                note = ""
+            else:
+                delay = net.fixed + net.wire(args.wire)
+                note = ""
+            lines.append(f"set unit_budget({module},{direction},{port}) {delay:.1f}{note}")
+    with open(args.table, "w") as table:
+        table.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    sys.exit(main())
