@@ -36,3 +36,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # Leave room for the macros' halos and the pin fan-out on their left edges
 export CORE_UTILIZATION = 35
 endif
+
+# Repair hold to a margin, because routed parasitics take a few picoseconds
+# off the slack that the repair leaves before detailed routing
+export HOLD_SLACK_MARGIN ?= 15
