@@ -1,26 +1,31 @@
 #!/usr/bin/env bash
-# Unit-by-unit ASAP7 layout
+# ASAP7 layout of the top and its units
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build/pnr}
 flow_home=${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}
-units=${UNITS:-tlr_rx tlr_rbuf tlr_tx tlr_csr tlr_lrsm tlr_rrsm tlr_init}
+units=${UNITS:-tlr_top tlr_rx tlr_rbuf tlr_tx tlr_csr tlr_lrsm tlr_rrsm tlr_init}
 jobs=${PNR_JOBS:-2}
 export TMPDIR=/tmp
 
 [ -f "$flow_home/Makefile" ] || { echo "pnr: FAIL, no flow at $flow_home"; exit 1; }
 mkdir -p "$build"
 
+# Take the top flat from its own configuration and a unit from the shared one
 flow() {
   local unit=$1
   shift
-  make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/unit.mk" UNIT="$unit" \
+  local config=("DESIGN_CONFIG=$root/syn/unit.mk" "UNIT=$unit")
+  if [ "$unit" = tlr_top ]; then
+    config=("DESIGN_CONFIG=$root/syn/config.mk")
+  fi
+  make -f "$flow_home/Makefile" "${config[@]}" \
     TLR_ROOT="$root" WORK_HOME="$build/$unit" FLOW_HOME="$flow_home" \
     NUM_CORES="${NUM_CORES:-4}" "$@"
 }
 
-# Lay out one unit and time it at both corners
+# Lay out one design and time it at both corners
 layout() {
   local unit=$1
   local start=$SECONDS
@@ -61,7 +66,7 @@ while [ "$running" -gt 0 ]; do
   running=$((running - 1))
 done
 
-# Tabulate every unit
+# Tabulate every design
 echo "pnr: results"
 python3 "$root/scripts/pnr_table.py" "$build" $units || failed=1
 exit $failed

@@ -11,6 +11,9 @@ CORNER_LINE = re.compile(
     r"^corner (\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$"
 )
 UNROUTED_LINE = re.compile(r"^unrouted (\d+)$")
+CROSS_LINE = re.compile(r"^cross (\w+) (setup|hold) (\S+) (\S+) (\S+)$")
+CHECKS = ("setup", "hold")
+TOP = "tlr_top"
 STEP_LINE = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 STEP_LOG = re.compile(r"^[1-6]_\d?_?[a-z_]+\.log$")
 
@@ -31,27 +34,35 @@ def metric(metrics, key, path):
     return float(metrics[key])
 
 
-def read_corners(path):
+def read_corners(path, top):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     corners = {}
+    cross = {}
     unrouted = None
     for line in path.read_text().splitlines():
         corner = CORNER_LINE.match(line)
         routed = UNROUTED_LINE.match(line)
+        between = CROSS_LINE.match(line)
         if corner:
             name = corner.group(1)
             corners[name] = [float(value) for value in corner.groups()[1:]]
         elif routed:
             unrouted = int(routed.group(1))
+        elif between and top:
+            name, check, slack, start, end = between.groups()
+            cross[(name, check)] = (float(slack), start, end)
         else:
             raise ReportError(f"unparsed line in {path}: {line!r}")
     for name in CORNERS:
         if name not in corners:
             raise ReportError(f"no {name} corner in {path}")
+        for check in CHECKS:
+            if top and (name, check) not in cross:
+                raise ReportError(f"no {name} cross-unit {check} path in {path}")
     if unrouted is None:
         raise ReportError(f"no unrouted count in {path}")
-    return corners, unrouted
+    return corners, unrouted, cross
 
 
 def seconds(text):
@@ -94,7 +105,7 @@ def unit_row(build, unit):
     drc = metric(route, "detailedroute__route__drc_errors", route_path)
 
     # Read the timing of each corner after routing
-    corners, unrouted = read_corners(report_dir / "7_corners.txt")
+    corners, unrouted, cross = read_corners(report_dir / "7_corners.txt", unit == TOP)
     elapsed, peak_kb = read_steps(log_dir)
 
     met = drc == 0 and unrouted == 0
@@ -109,12 +120,12 @@ def unit_row(build, unit):
         row += [f"{setup_ws:+.0f}", f"{hold_ws:+.0f}", f"{setup_tns:.0f} / {hold_tns:.0f}"]
     row += [f"{drc:.0f}", str(unrouted), f"{elapsed / 60:.0f}",
             f"{peak_kb / 1024 / 1024:.1f}", "met" if met else "FAIL"]
-    return row, met
+    return row, met, cross
 
 
 def main():
     if len(sys.argv) < 3:
-        print("usage: pnr_table.py BUILD_DIR UNIT...")
+        print("usage: pnr_table.py BUILD_DIR DESIGN...")
         return 2
     build, units = sys.argv[1], sys.argv[2:]
     header = ["Unit", "Cells", "Area (um2)", "Util.",
@@ -122,18 +133,20 @@ def main():
               "BC setup (ps)", "BC hold (ps)", "BC TNS setup / hold (ps)",
               "DRC", "Unrouted", "Run (min)", "Peak (GB)", "Result"]
     rows = []
+    crossings = {}
     failed = False
 
     # Collect one row per unit
     for unit in units:
         print(f"pnr_table: reading {unit}", file=sys.stderr)
         try:
-            row, met = unit_row(build, unit)
+            row, met, cross = unit_row(build, unit)
         except (ReportError, ValueError) as error:
             print(f"pnr_table: FAIL, {unit}: {error}", file=sys.stderr)
             failed = True
             continue
         rows.append(row)
+        crossings.update(cross)
         failed = failed or not met
 
     # Print a Markdown table
@@ -141,8 +154,18 @@ def main():
     print("|" + "|".join(" --- " for _ in header) + "|")
     for row in rows:
         print("| " + " | ".join(row) + " |")
+
+    # Print the worst path between two units of the top
+    if crossings:
+        print()
+        print(f"| {TOP} corner | Check | Worst cross-unit slack (ps) | Startpoint | Endpoint |")
+        print("| --- | --- | --- | --- | --- |")
+        for name in CORNERS:
+            for check in CHECKS:
+                slack, start, end = crossings[(name, check)]
+                print(f"| {name} | {check} | {slack:+.1f} | `{start}` | `{end}` |")
     if failed:
-        print("pnr_table: FAIL, a unit is missing or misses its layout targets", file=sys.stderr)
+        print("pnr_table: FAIL, a design is missing or misses its layout targets", file=sys.stderr)
     return 1 if failed else 0
 
 
