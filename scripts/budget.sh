@@ -5,7 +5,6 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build/budget}
 flow_home=${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}
-wire=${WIRE_ALLOWANCE:-60}
 table=$root/syn/unit_budget.tcl
 mkdir -p "$build"
 export TMPDIR=/tmp
@@ -40,4 +39,4 @@ grep '^budget_graph:' "$build/graph.log"
 [ -s "$build/graph.txt" ] || { echo "budget: FAIL, no timing graph"; exit 1; }
 
 # Solve the budgets and write the table
-python3 "$root/scripts/budget.py" --wire "$wire" "$build/graph.txt" "$table"
+python3 "$root/scripts/budget.py" "$build/graph.txt" "$table"

@@ -62,7 +62,8 @@ software the counters, logs, interrupt and error injection.
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv`, each row applied to a copy and run against its test, `MUTANT_JOBS` rows at a time |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of `tlr_top` by the stock flow and slow-corner timing before placement (outside CI) |
-| `make pnr` | Layout of each unit by the stock OpenROAD flow on ASAP7, and the results table (outside CI, `doc/layout.rst`) |
+| `make budget` | Port budgets of every unit in `syn/unit_budget.tcl`, from the synthesized `tlr_top` with its units kept (outside CI, `doc/layout.rst`) |
+| `make pnr` | Layout of `tlr_top` flat and of each unit by the stock OpenROAD flow on ASAP7, and the results table (outside CI, `doc/layout.rst`) |
 | `make gls` | Gate-level checks of the `make synth` netlist (outside CI) |
 
 CI (`.ci/run`) runs `make lint`, `make elab`, `make test coverage` (one
@@ -79,7 +80,7 @@ mutants 1,463 s), with layout runs sharing the machine. The quiet-channel proof
 alone took 491 s on two cores, so a two-core run of this state should take
 about 55 minutes, well inside 120.
 
-`make elab`, `make synth`, `make pnr` and `make gls` read the flow and its macro
+`make elab`, `make synth`, `make budget`, `make pnr` and `make gls` read the flow and its macro
 files from the OpenROAD-flow-scripts installation named by
 `FLOW_HOME`. The tests need Verilator 5.052 and zlib (`zlib1g-dev`), and
 `make mutants` uses `ccache` when it is installed.
@@ -126,31 +127,39 @@ the reset input excluded.
 ## Layout
 
 The synthesized `tlr_top` is 64,490 cells, past the 40,000 that the flow is
-expected to take whole, so `make pnr` lays out each of the seven units on its
-own from one configuration (`syn/unit.mk`) and one SDC (`syn/unit.sdc`) at
-1,875 ps. Every unit port gets a maximum input and output delay of 30% of the
-period and a minimum of 20 ps, measured from the clock at a register of the
-unit. `tlr_rbuf` is laid out with its four SRAM macros. `doc/layout.rst`
-describes the runs. The table is printed by `make pnr` (`scripts/pnr_table.py`).
+expected to take whole. `make pnr` lays out each of the seven units on its own
+from one configuration (`syn/unit.mk`) and one SDC (`syn/unit.sdc`) at
+1,875 ps, and `tlr_top` flat from its own (`syn/config.mk` and
+`syn/constraint.sdc`). A unit port to another unit gets its maximum delay from
+`syn/unit_budget.tcl`, written by `make budget`, so that the unit segments of a
+path and a 60 ps allowance on each net between units add up to at most one
+period. A port to the top's own ports keeps 30% of the period, and every port
+has a minimum of 20 ps, measured from the clock at a register of the unit.
+`tlr_rbuf` is laid out with its four SRAM macros. `doc/layout.rst` describes
+the runs. The table is printed by `make pnr` (`scripts/pnr_table.py`), and the
+last column gives the budget a unit was laid out with.
 
-| Unit | Cells | Area (um2) | Util. | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tlr_rx` | 32,421 | 4,868 | 42% | +418 | -0.7 (TNS -2.1) | +655 | +6 | 0 | 0 | hold missed |
-| `tlr_rbuf` (with 4 macros) | 21,585 | 9,047 | 36% | +418 | +44 | +573 | +1 | 0 | 0 | met |
-| `tlr_tx` | 15,352 | 2,281 | 43% | +234 | +29 | +515 | +19 | 0 | 0 | met |
-| `tlr_csr` | 3,309 | 389 | 42% | +169 | +71 | +476 | +44 | 0 | 0 | met |
-| `tlr_lrsm` | 352 | 40 | 49% | +566 | +31 | +667 | +26 | 0 | 0 | met |
-| `tlr_rrsm` | 703 | 76 | 45% | +37 | +41 | +428 | +31 | 0 | 0 | met |
-| `tlr_init` | 486 | 53 | 47% | +673 | +53 | +1021 | +36 | 0 | 0 | met |
+| Unit | Cells | Area (um2) | Util. | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result | Budget |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tlr_top` | not run | | | | | | | | | | top |
+| `tlr_rx` | 32,421 | 4,868 | 42% | +418 | -0.7 (TNS -2.1) | +655 | +6 | 0 | 0 | hold missed | 30% |
+| `tlr_rbuf` (with 4 macros) | 21,585 | 9,047 | 36% | +418 | +44 | +573 | +1 | 0 | 0 | met | 30% |
+| `tlr_tx` | 15,352 | 2,281 | 43% | +234 | +29 | +515 | +19 | 0 | 0 | met | 30% |
+| `tlr_csr` | 3,309 | 389 | 42% | +169 | +71 | +476 | +44 | 0 | 0 | met | 30% |
+| `tlr_lrsm` | 353 | 40 | 49% | +6 | +33 | +98 | +27 | 0 | 0 | met | per port |
+| `tlr_rrsm` | 693 | 75 | 44% | +38 | +46 | +124 | +32 | 0 | 0 | met | per port |
+| `tlr_init` | 487 | 53 | 47% | +114 | +50 | +205 | +34 | 0 | 0 | met | per port |
 
 Every unit is routed with no DRC violation and no unrouted net, and total
 negative setup slack is zero at both corners. Six units meet every slack
 target. `tlr_rx`, routed to the end for the first time, misses hold at the slow
 corner by 0.7 ps on input ports `s_phy_rx_data` into `in_data_reg`, so
-`make pnr` fails (see Known issues). `tlr_tx` and `tlr_rrsm` ran on the RTL of
-this state, the other units on RTL they share with it. The tightest setup path
-is `tlr_rrsm`'s port-to-port path from `ack_ptr` to `rrsm_ack_seq`, which has
-only the 750 ps that the two port budgets leave.
+`make pnr` fails (see Known issues). The units marked 30% were laid out with
+the earlier budget of 30% of the period on every port and no hold margin in
+the unit flow, `tlr_tx` on the RTL of this state and the others on RTL they
+share with it. The units marked per port ran on this state with the 15 ps hold
+margin. The tightest of them is `tlr_lrsm`, whose path from `rx_bad` to
+`lrsm_req` meets its budget by 5.6 ps.
 
 ## Known issues
 
@@ -166,6 +175,15 @@ not done.
   parasitics took away. This was the third run of the unit and the first to
   finish. A hold margin for the flow's repair step is the likely remedy and was
   not tried, because a run takes about three hours on the shared machine.
+- `tlr_rx`, `tlr_rbuf`, `tlr_tx` and `tlr_csr` have not been laid out with
+  their per-port budgets, which are tighter than 30% of the period on some
+  ports. The flat layout of `tlr_top`, the only run that times the paths
+  between units with their wires, has not been run on this state, so the 60 ps
+  wire allowance is an estimate.
+- The budget shares a path's slack among its units in proportion to their
+  synthesized delay, so a short port-to-port path gets a small margin for the
+  buffers and wires that layout adds. `tlr_lrsm` met its `rx_bad` to
+  `lrsm_req` budget by 5.6 ps.
 - Property P6 of `make formal` (delivery within 48 cycles once the channel
   stops failing) is proved only in part: by the quiet-channel harness, bounded
   at 85 cycles, for a failing period of at most 12 cycles after the link comes
