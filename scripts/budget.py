@@ -2,6 +2,7 @@
 # Unit port budgets of tlr_top
 
 import argparse
+import os
 import re
 import sys
 from collections import defaultdict
@@ -343,8 +344,12 @@ def write_table(args, units, nets, port_net, reg_out, in_reg, in_out):
                 delay = net.fixed + net.wire(args.wire)
                 note = ""
             lines.append(f"set unit_budget({module},{direction},{port}) {delay:.1f}{note}")
-    with open(args.table, "w") as table:
+
+    # Replace the table in one step, because a layout may be reading it
+    partial = args.table + ".partial"
+    with open(partial, "w") as table:
         table.write("\n".join(lines) + "\n")
+    os.replace(partial, args.table)
 
 
 if __name__ == "__main__":
