@@ -128,7 +128,7 @@ def main():
         print("usage: pnr_table.py BUILD_DIR DESIGN...")
         return 2
     build, units = sys.argv[1], sys.argv[2:]
-    header = ["Unit", "Cells", "Area (um2)", "Util.",
+    header = ["Design", "Cells", "Area (um2)", "Util.",
               "WC setup (ps)", "WC hold (ps)", "WC TNS setup / hold (ps)",
               "BC setup (ps)", "BC hold (ps)", "BC TNS setup / hold (ps)",
               "DRC", "Unrouted", "Run (min)", "Peak (GB)", "Result"]
@@ -136,7 +136,7 @@ def main():
     crossings = {}
     failed = False
 
-    # Collect one row per unit
+    # Collect one row per design
     for unit in units:
         print(f"pnr_table: reading {unit}", file=sys.stderr)
         try:
