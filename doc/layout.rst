@@ -248,18 +248,18 @@ constraints.
      - 5.1
      - 30%
    * - ``tlr_csr``
-     - 3,309
-     - 389
+     - 3,305
+     - 388
      - 42%
-     - +169
+     - +80
      - +71
-     - +476
+     - +150
      - +44
      - 0
      - 0
-     - 29
-     - 3.0
-     - 30%
+     - 22
+     - 3.5
+     - Per port
    * - ``tlr_lrsm``
      - 353
      - 40
@@ -311,9 +311,9 @@ routed parasitics took that away. The hold margin of 15 ps is meant to cover
 this, but ``tlr_rx`` has not been laid out with it, because a run of this unit
 takes about three hours on the shared machine.
 
-The units with per-port budgets ran on the RTL of this state. Their worst
-setup paths are now port-to-port paths whose budget is close to their
-synthesized delay. In ``tlr_lrsm`` the path from ``rx_bad`` to ``lrsm_req`` has
+The units with per-port budgets ran on the RTL of this state. In
+``tlr_lrsm`` and ``tlr_rrsm`` the worst setup paths are now port-to-port paths
+whose budget is close to their synthesized delay. In ``tlr_lrsm`` the path from ``rx_bad`` to ``lrsm_req`` has
 a budget of 175 ps against 133 ps in the synthesized top, took 169 ps after
 routing, and meets setup by 5.6 ps. In ``tlr_rrsm`` the worst path runs from
 ``rx_retry_req`` to ``rrsm_ack_req`` and meets setup by 37.6 ps. The window
@@ -328,9 +328,14 @@ are tighter than 30% on some ports and looser on others. For example,
 ``tlr_tx`` now has 482 ps from ``rrsm_ack_seq`` to its registers, where it had
 1,313 ps before, against 210 ps in the synthesized top. ``tlr_tx`` was laid out
 with the 30% budget on the RTL of this state, and the other 30% units on RTL
-that they share with it. The
-detailed routing of ``tlr_rbuf`` was stopped once by the machine's memory
-limit and resumed from global routing, and its run time counts only the
-resumed step. Under the 30% budget, the worst setup path of ``tlr_csr`` runs
-from ``s_apb_paddr`` to ``s_apb_prdata``, which keeps that budget because both
-ports belong to the top.
+that they share with it. The detailed routing of ``tlr_rbuf`` was stopped once
+by the machine's memory limit and resumed from global routing, and its run
+time counts only the resumed step.
+
+The worst setup path of ``tlr_init`` runs from the ``link_state`` register to
+its output port and meets setup by 113.7 ps. In ``tlr_csr`` the worst setup
+path now runs from ``crc_injected``, which
+arrives late from ``tlr_tx`` (1,665.8 ps), into ``inject_crc`` and meets setup
+by 80.2 ps. The path from ``s_apb_paddr`` to ``s_apb_prdata``, the worst under
+the 30% budget, keeps that budget because both ports belong to the top, and
+meets setup by 127.3 ps.

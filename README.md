@@ -145,7 +145,7 @@ last column gives the budget a unit was laid out with.
 | `tlr_rx` | 32,421 | 4,868 | 42% | +418 | -0.7 (TNS -2.1) | +655 | +6 | 0 | 0 | hold missed | 30% |
 | `tlr_rbuf` (with 4 macros) | 21,585 | 9,047 | 36% | +418 | +44 | +573 | +1 | 0 | 0 | met | 30% |
 | `tlr_tx` | 15,352 | 2,281 | 43% | +234 | +29 | +515 | +19 | 0 | 0 | met | 30% |
-| `tlr_csr` | 3,309 | 389 | 42% | +169 | +71 | +476 | +44 | 0 | 0 | met | 30% |
+| `tlr_csr` | 3,305 | 388 | 42% | +80 | +71 | +150 | +44 | 0 | 0 | met | per port |
 | `tlr_lrsm` | 353 | 40 | 49% | +6 | +33 | +98 | +27 | 0 | 0 | met | per port |
 | `tlr_rrsm` | 693 | 75 | 44% | +38 | +46 | +124 | +32 | 0 | 0 | met | per port |
 | `tlr_init` | 487 | 53 | 47% | +114 | +50 | +205 | +34 | 0 | 0 | met | per port |
@@ -175,8 +175,8 @@ not done.
   parasitics took away. This was the third run of the unit and the first to
   finish. A hold margin for the flow's repair step is the likely remedy and was
   not tried, because a run takes about three hours on the shared machine.
-- `tlr_rx`, `tlr_rbuf`, `tlr_tx` and `tlr_csr` have not been laid out with
-  their per-port budgets, which are tighter than 30% of the period on some
+- `tlr_rx`, `tlr_rbuf` and `tlr_tx` have not been laid out with their
+  per-port budgets, which are tighter than 30% of the period on some
   ports. The flat layout of `tlr_top`, the only run that times the paths
   between units with their wires, has not been run on this state, so the 60 ps
   wire allowance is an estimate.
