@@ -67,10 +67,10 @@ corner and check are in ``7_paths_<corner>_<max|min>.rpt`` beside it.
 For ``tlr_top`` the same script also finds the worst setup and hold path whose
 startpoint and endpoint lie in different units, at each corner. The flat
 netlist keeps the unit instance name at the front of every cell name
-(``u_rbuf.ack_ptr[1]$_SDFF_PP0_``), and the registers and SRAM macros are grouped
-by that prefix. A path that leaves a unit and comes back to it is not counted.
-The summary gives each such path as its slack, startpoint and endpoint, and
-the table script fails when one of the four is missing.
+(``u_rbuf.ack_ptr[1]$_SDFF_PP0_``), and the registers and SRAM macros are
+grouped by that prefix. A path that leaves a unit and comes back to it is not
+counted. The summary gives each such path as its slack, startpoint and
+endpoint, and the table script fails when one of the four is missing.
 
 Clock and port budget
 ---------------------
