@@ -67,6 +67,8 @@ module tlr_csr_sva #(
   wire ctrl_write = write_access && (s_apb_paddr == REG_CTRL) && s_apb_pstrb[0];
   wire fatal_capture_due = fatal_event && (!fatal_valid_reg || fatal_clear);
   wire link_reset_write = rst_n && ctrl_write && s_apb_pwdata[CTRL_LINK_RESET_BIT];
+  wire inject_write_at_clear = crc_injected && ctrl_write && s_apb_pwdata[CTRL_INJ_CRC_BIT];
+  wire events_together = $countones(count_event) > 1;
 
   // Check ready and irq in reset
   pready_reset :
@@ -110,6 +112,9 @@ module tlr_csr_sva #(
 
   inject_clear :
   assert property (crc_injected && !ctrl_write |=> !inject_crc);
+
+  inject_write_wins :
+  assert property (inject_write_at_clear |=> inject_crc);
 
   // Check irq against status and mask
   irq_status_mask :
@@ -196,6 +201,13 @@ module tlr_csr_sva #(
 
   c_fatal_clear_meets_event :
   cover property (fatal_clear && fatal_valid_reg && fatal_event);
+
+  // Cover an injection write against its clear, and events that meet
+  c_inject_write_at_clear :
+  cover property (inject_write_at_clear);
+
+  c_events_together :
+  cover property (events_together);
 
   c_irq :
   cover property (irq);

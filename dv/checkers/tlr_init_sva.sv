@@ -42,6 +42,9 @@ module tlr_init_sva (
   wire in_retrain = link_state == LINK_RETRAIN;
   wire in_fatal = link_state == LINK_FATAL;
 
+  wire [4:0] fatal_input_bits = {
+    fatal_retry, fatal_req_window, fatal_ack_range, fatal_init_window, fatal_ecc
+  };
   wire fatal_input = fatal_retry || fatal_req_window || fatal_ack_range || fatal_init_window ||
       fatal_ecc;
   wire quiet = phy_link_up && !phy_retrain_req && !fatal_input && !link_reset;
@@ -85,6 +88,8 @@ module tlr_init_sva (
   wire fresh_checked = rx_init && rx_fresh && !init_fresh && (in_init || (in_active && !rx_phase));
   wire committed = peer_heard || sent_new;
   wire peer_reset = fresh_checked && committed;
+  wire causes_together = rst_n && !link_reset && !in_fatal &&
+      $countones({fatal_input_bits, peer_reset}) > 1;
 
   always @(*) begin
     if (fatal_retry) begin
@@ -333,6 +338,9 @@ module tlr_init_sva (
 
   c_fatal_ecc :
   cover property (@(posedge clk) rst_n && fatal_event && fatal_cause == CAUSE_ECC);
+
+  c_fatal_causes_together :
+  cover property (@(posedge clk) causes_together);
 
   // Cover the init exchange cases
   c_init_timeout :

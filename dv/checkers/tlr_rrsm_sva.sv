@@ -62,6 +62,7 @@ module tlr_rrsm_sva #(
   // Only a request inside the window is answered and rewound
   wire request = asked && outside(rx_seq, ack_ptr, wr_ptr) == 1'b0;
   wire start = request || link_activate;
+  wire request_at_activate = request && link_activate;
 
   // Pick the activation target from the pointers one cycle after activation
   wire             init_inside = !outside(init_seq_reg, ack_ptr, wr_ptr);
@@ -199,6 +200,9 @@ module tlr_rrsm_sva #(
 
   c_rewind_at_activate :
   cover property (disable iff (!run) init_choose && init_inside);
+
+  c_request_at_activate :
+  cover property (disable iff (!run) request_at_activate);
 
   c_rewind_target_passed :
   cover property (disable iff (!run) init_choose && !init_inside && init_passed);

@@ -145,6 +145,15 @@ module tlr_ref_end #(
   bit [511:0] prev_data;
   bit link_reset_due = 1'b0;
 
+  // Init hold-off after a link reset
+  // The check is off unless a test or +CHECK_HOLDOFF turns it on, because an RTL without
+  // INIT_HOLDOFF fails it after every link reset.
+  localparam int HOLDOFF_RESET = 256;
+  bit check_holdoff = 1'b0;
+  bit [15:0] holdoff_reg = 16'(HOLDOFF_RESET);
+  longint holdoff_start = 0;
+  longint holdoff_end = -1;
+
   initial begin
     accept_valid = 1'b0;
     clear = 1'b0;
@@ -152,6 +161,7 @@ module tlr_ref_end #(
     wr_ptr = '0;
     ack_seen = 8'hff;
     for (int i = 0; i < 8; i++) type_count[i] = 0;
+    if ($test$plusargs("CHECK_HOLDOFF")) check_holdoff = 1'b1;
   end
 
   function automatic void fail(string message);
@@ -350,6 +360,7 @@ module tlr_ref_end #(
     if (m_phy_tx_sof) begin
       if (zeroed_flit_done) fail("flit sent after the flit with an uncorrectable word");
       header = m_phy_tx_data[31:0];
+      check_holdoff_flit(header);
       sent_type = header[3:0];
       sent_seq = header[11:4];
       sent_in_flit = 1'b1;
@@ -392,6 +403,22 @@ module tlr_ref_end #(
     end else begin
       sent_beat++;
     end
+  endfunction
+
+  // Allow only fresh phase 0 init flits to start on m_phy_tx until the first cycle in which a
+  // received init flit is taken again. A flit taken in that cycle can change a header only in
+  // a later one, because m_phy_tx is driven from registers.
+  function automatic void check_holdoff_flit(bit [31:0] header);
+    if (!check_holdoff || cycle > holdoff_end) return;
+    if (header[3:0] != TYPE_INIT || !header[21] || header[22])
+      fail($sformatf(
+           "type %0d flit (fresh %0d, phase %0d) sent in cycle %0d of a %0d-cycle hold-off",
+           header[3:0],
+           header[21],
+           header[22],
+           cycle - holdoff_start,
+           holdoff_end - holdoff_start
+           ));
   endfunction
 
   // Expect an inverted CRC on the flit that carried the zeroed word, and nothing after it
@@ -553,10 +580,14 @@ module tlr_ref_end #(
       clear_state();
       clear <= 1'b1;
       link_reset_due = 1'b0;
+      holdoff_reg = 16'(HOLDOFF_RESET);
+      holdoff_end = -1;
     end else if (link_reset_due) begin
       if (s_tx_ready || m_phy_tx_valid || m_rx_valid)
         fail("s_tx_ready or a valid output is high during the link reset");
       link_reset_due = 1'b0;
+      holdoff_start = cycle;
+      holdoff_end = holdoff_reg == 0 ? -1 : cycle + holdoff_reg;
     end else begin
       watch_m_rx();
       take_tx_beat();
@@ -575,6 +606,13 @@ module tlr_ref_end #(
         clear <= 1'b1;
         link_reset_due = 1'b1;
       end
+    end
+
+    // Take INIT_HOLDOFF writes, which apply from the next link reset
+    if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+        s_apb_paddr == 12'h050) begin
+      if (s_apb_pstrb[0]) holdoff_reg[7:0] = s_apb_pwdata[7:0];
+      if (s_apb_pstrb[1]) holdoff_reg[15:8] = s_apb_pwdata[15:8];
     end
 
     prev_rst_n = rst_n;

@@ -721,6 +721,7 @@ module tlr_tb;
   `include "tests_soak.svh"
   `include "tests_mutants.svh"
   `include "tests_coverage.svh"
+  `include "tests_corners.svh"
 
   // Run the test named by +TEST
   initial begin
@@ -738,6 +739,7 @@ module tlr_tb;
     if (!found) run_soak(test_name, found);
     if (!found) run_mutants(test_name, found);
     if (!found) run_coverage(test_name, found);
+    if (!found) run_corners(test_name, found);
     if (!found) tb_fail({"unknown test ", test_name});
     end_test();
   end

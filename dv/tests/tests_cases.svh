@@ -17,6 +17,7 @@ bit [2047:0] filter_queue[2][$];
 int filter_hold_ack[2];
 int filter_replaced[2];
 bit filter_any[2];
+bit filter_all[2];
 logic [511:0] filter_beat_a;
 logic [511:0] filter_beat_b;
 
@@ -29,6 +30,7 @@ initial begin
     filter_hold_ack[e] = -1;
     filter_replaced[e] = 0;
     filter_any[e] = 1'b0;
+    filter_all[e] = 1'b0;
   end
 end
 
@@ -105,7 +107,8 @@ task automatic filter_run(input int e);
         replace = 1'b0;
         changed = 1'b0;
         if (filter_queue[e].size() > 0 &&
-            (data[3:0] == FLIT_IDLE || (filter_any[e] && data[3:0] != FLIT_INIT))) begin
+            (data[3:0] == FLIT_IDLE || (filter_any[e] && data[3:0] != FLIT_INIT) ||
+             filter_all[e])) begin
           flit_out = filter_queue[e].pop_front();
           replace  = 1'b1;
           filter_replaced[e]++;
@@ -147,7 +150,7 @@ task automatic filter_run(input int e);
 endtask
 
 // Forged flits take the place of idle flits, or with filter_any set of any flit
-// other than an init flit
+// other than an init flit, or with filter_all set of any flit
 task automatic filter_start(input int e);
   filter_on[e] = 1'b1;
   filter_hold_ack[e] = -1;
@@ -160,6 +163,7 @@ endtask
 task automatic filter_stop(input int e);
   filter_on[e] = 1'b0;
   filter_any[e] = 1'b0;
+  filter_all[e] = 1'b0;
   wait_cycles(2);
 endtask
 

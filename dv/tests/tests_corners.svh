@@ -1,0 +1,570 @@
+// Single-cycle corner tests
+
+localparam int CORNER_REQUEST_AT_ACTIVATE = 0;
+localparam int CORNER_INJECT_AT_CLEAR = 1;
+localparam int CORNER_EVENTS_TOGETHER = 2;
+localparam int CORNER_CAUSES_TOGETHER = 3;
+
+// Count the corner cycles of end A as its bound checkers see them
+int corner_hits[4];
+logic [5:0] corner_events_last;
+logic [4:0] corner_causes_last;
+
+initial for (int i = 0; i < 4; i++) corner_hits[i] = 0;
+
+always @(negedge clk) begin
+  if (u_a.u_rrsm.u_sva.request_at_activate) begin
+    corner_hits[CORNER_REQUEST_AT_ACTIVATE]++;
+    $display("[cycle %0d] A decodes a retry request for %0d in its activation cycle", cycle,
+             u_a.u_rrsm.u_sva.rx_seq);
+  end
+  if (u_a.u_csr.u_csr_sva.inject_write_at_clear) begin
+    corner_hits[CORNER_INJECT_AT_CLEAR]++;
+    $display("[cycle %0d] A takes a write of INJ_CRC in the cycle it clears the bit", cycle);
+  end
+  if (u_a.u_csr.u_csr_sva.events_together) begin
+    corner_hits[CORNER_EVENTS_TOGETHER]++;
+    corner_events_last = u_a.u_csr.u_csr_sva.count_event;
+    $display("[cycle %0d] A counts events of classes %06b in one cycle", cycle,
+             corner_events_last);
+  end
+  if (u_a.u_init.u_init_sva.causes_together) begin
+    corner_hits[CORNER_CAUSES_TOGETHER]++;
+    corner_causes_last = {
+      u_a.u_init.u_init_sva.fatal_ecc,
+      u_a.u_init.u_init_sva.peer_reset,
+      u_a.u_init.u_init_sva.fatal_init_window,
+      u_a.u_init.u_init_sva.fatal_ack_range,
+      u_a.u_init.u_init_sva.fatal_req_window
+    };
+    $display("[cycle %0d] A meets fatal causes %05b (causes 6 to 2) in one cycle", cycle,
+             corner_causes_last);
+  end
+end
+
+// Build an init flit with a good CRC
+function automatic bit [2047:0] init_flit(int seq, bit fresh, bit phase);
+  bit [2047:0] flit;
+  flit = '0;
+  flit[3:0] = 4'(FLIT_INIT);
+  flit[11:4] = 8'(seq);
+  flit[21] = fresh;
+  flit[22] = phase;
+  flit[2047-:32] = tlr_crc32(flit, 252);
+  return flit;
+endfunction
+
+// Drop the link and let A hear B's init flits only from B's first phase 1 flit on. A's flit
+// boundaries are moved so that this flit's first beat reaches A at a chosen phase (0 to 3)
+// against them. The forged flit, if given, takes the place of that phase 1 flit.
+task automatic phase1_first(input int phase, input bit forge_first, input bit [2047:0] first,
+                            output longint arrival);
+  longint sent;
+  longint last_a;
+  int shift;
+  u_phy.link_drop(100);
+  u_chan_ba.drop_next(FLIT_INIT, 100000);
+  wait_cycles(8);
+  case_watch_start();
+
+  // Pass B's first phase 1 flit, which the channel takes at the next edge
+  while (!(u_b.m_phy_tx_valid && u_b.m_phy_tx_ready && u_b.m_phy_tx_sof &&
+           u_b.m_phy_tx_data[3:0] == FLIT_INIT && u_b.m_phy_tx_data[22]))
+    @(negedge clk);
+  u_chan_ba.drop_next(FLIT_INIT, 0);
+  if (forge_first) begin
+    filter_all[0] = 1'b1;
+    forge(0, first);
+  end
+  sent = cycle;
+
+  // Stall A's PHY to set the phase
+  last_a = case_tx_cycle[0][case_tx_cycle[0].size()-1];
+  shift = int'((sent + u_chan_ba.delay - last_a) % 4);
+  shift = (shift - phase + 4) % 4;
+  $display("[cycle %0d] B's first phase 1 init flit sent, A stalled %0d cycles", cycle, shift);
+  if (shift > 0) hold_ready(0, shift);
+
+  while (!(u_a.s_phy_rx_valid && u_a.s_phy_rx_sof)) @(negedge clk);
+  arrival = cycle;
+  @(negedge clk);
+endtask
+
+// A retry request decoded in the cycle its receiver turns active on sending its own phase 1
+// flit. A hears B's init flits only from a phase 1 flit on, so A activates once it has sent one,
+// and the filter turns B's next init flit into a retry request. Each round moves A's flit
+// boundaries by one phase, so that one of every four rounds meets the activation.
+task automatic test_request_in_activation();
+  int rounds = 8;
+  int hits_before;
+  int hit_rounds = 0;
+  int seq;
+  int next;
+  int owed_to_b;
+  int peer_seq;
+  int peer_next;
+  int placed;
+  int requests;
+  longint arrival;
+  string what;
+  u_phy.stall_mode = 2;
+  error_bring_up();
+  send_and_settle(20, 20);
+
+  for (int round = 0; round < rounds; round++) begin
+    // Leave flits of A delivered but unacknowledged, and more in flight, at the drop
+    u_agent_a.start_random(30, 1'b1);
+    while (u_agent_a.to_send > 0 || tx_valid_a) @(negedge clk);
+    wait_cycles(4);
+    filter_start(0);
+    hits_before = corner_hits[CORNER_REQUEST_AT_ACTIVATE];
+    requests = watch_count[0][SIDE_RX][FLIT_RETRY_REQ];
+    phase1_first(round % 4, 1'b0, '0, arrival);
+
+    // Ask for the oldest flit that A still holds, which B has already delivered
+    seq = (u_ref_a.ack_seen + 1) & 255;
+    next = u_ref_a.wr_ptr;
+    owed_to_b = u_ref_b.rx_expected;
+    peer_seq = u_ref_a.rx_expected;
+    peer_next = u_ref_b.wr_ptr;
+    $display("[cycle %0d] round %0d: phase %0d, request for %0d, B expects %0d, A next %0d",
+             arrival, round, round % 4, seq, owed_to_b, next);
+    expect_that(seq != owed_to_b, $sformatf(
+                "round %0d: A holds no flit that B has delivered", round));
+    filter_all[0] = 1'b1;
+    placed = filter_replaced[0];
+    forge(0, control_flit(FLIT_RETRY_REQ, seq, seq - 1, u_ref_b.delivered_any));
+    wait_forged(0, placed + 1, 5000);
+    while (watch_count[0][SIDE_RX][FLIT_RETRY_REQ] == requests) @(negedge clk);
+    filter_all[0] = 1'b0;
+
+    wait_state(0, STATE_ACTIVE, 5000, "A after the request");
+    wait_state(1, STATE_ACTIVE, 5000, "B after the exchange");
+    wait_quiet_delivery(20000);
+    wait_cycles(400);
+    filter_stop(0);
+    print_sent_after_init(0, 6);
+
+    // Check the answer where the request met the activation
+    if (corner_hits[CORNER_REQUEST_AT_ACTIVATE] > hits_before) begin
+      hit_rounds++;
+      what = $sformatf("request in the activation cycle, round %0d", round);
+      check_init_replay(0, seq, next, 1'b1, what);
+      check_init_replay(1, peer_seq, peer_next, 1'b0, what);
+    end else begin
+      $display("[cycle %0d] round %0d: the request missed A's activation cycle", cycle, round);
+    end
+    expect_healthy($sformatf("round %0d", round));
+  end
+
+  $display("[cycle %0d] %0d of %0d rounds met the activation cycle", cycle, hit_rounds, rounds);
+  expect_that(hit_rounds > 0, "no retry request met A's activation cycle");
+  reg_expect(0, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain at A");
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain at B");
+endtask
+
+// Corrupt the next new flit of A on its way, and return the cycle of the last beat of B's retry
+// request for it on B's m_phy_tx
+task automatic replay_from_request(output int seq, output longint request_cycle);
+  int requests;
+  seq = u_ref_a.wr_ptr;
+  requests = watch_count[1][SIDE_TX][FLIT_RETRY_REQ];
+  u_chan_ab.corrupt_seq(seq);
+  u_agent_a.start_random(1, 1'b1);
+  while (watch_count[1][SIDE_TX][FLIT_RETRY_REQ] == requests) @(posedge clk);
+  request_cycle = watch_last_cycle[1][SIDE_TX][FLIT_RETRY_REQ];
+endtask
+
+// Wait until B has delivered every flit of A and the link is quiet again
+task automatic settle_replay();
+  wait_quiet_delivery(20000);
+  wait_cycles(300);
+endtask
+
+// An APB write of INJ_CRC in the cycle the block clears the bit for a replayed flit. The replay
+// follows B's retry request through the channel, so its choice lies a fixed number of cycles
+// after the request.
+task automatic test_inject_write_at_clear();
+  int offset;
+  int seq;
+  int inverted;
+  logic [31:0] data;
+  logic [31:0] count;
+  longint request_cycle;
+  bit slverr;
+  u_phy.stall_mode = 2;
+  error_bring_up();
+  set_retry_timeout(300);
+  send_and_settle(10, 0);
+  u_crc_phy_tx_a.allow_inverted = 1'b1;
+
+  // Find the clear, the last cycle that still reads INJ_CRC set
+  offset = -1;
+  for (int probe = u_chan_ba.delay - 2; probe <= u_chan_ba.delay + 40; probe++) begin
+    replay_from_request(seq, request_cycle);
+    reg_write(0, ADDR_CTRL, 32'h2);
+    u_apb_a.transfer_at(request_cycle + probe, 1'b0, ADDR_CTRL, 0, 4'hF, data, slverr);
+    settle_replay();
+    if (!data[1]) break;
+    offset = probe;
+  end
+  $display("[cycle %0d] INJ_CRC cleared %0d cycles after B's request", cycle, offset);
+  expect_that(offset >= u_chan_ba.delay - 2 && offset < u_chan_ba.delay + 40,
+              "no cycle found that clears INJ_CRC");
+  reg_expect(0, ADDR_CTRL, 32'h2, 0, "INJ_CRC cleared after the probes");
+
+  // Write the bit again in the clear cycle, so the next replay of the flit is hit as well
+  reg_write(1, ADDR_CNT_CRC, 0);
+  reg_write(0, ADDR_CNT_REPLAY, 0);
+  inverted = u_crc_phy_tx_a.inverted;
+  replay_from_request(seq, request_cycle);
+  reg_write(0, ADDR_CTRL, 32'h2);
+  u_apb_a.transfer_at(request_cycle + offset, 1'b1, ADDR_CTRL, 32'h2, 4'hF, data, slverr);
+  expect_that(!slverr, "CTRL write answered with pslverr");
+  settle_replay();
+  $display("[cycle %0d] %0d flits with an inverted CRC from A after the write", cycle,
+           u_crc_phy_tx_a.inverted - inverted);
+  expect_that(corner_hits[CORNER_INJECT_AT_CLEAR] > 0, "the write missed the clear cycle");
+  expect_that(u_crc_phy_tx_a.inverted - inverted == 2, $sformatf(
+              "%0d replays of flit %0d with an inverted CRC, 2 expected",
+              u_crc_phy_tx_a.inverted - inverted,
+              seq
+              ));
+  reg_expect(0, ADDR_CTRL, 32'h2, 0, "INJ_CRC cleared by the second injection");
+  reg_expect(0, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, 3, "three replays of the flit");
+  reg_expect(1, ADDR_CNT_CRC, 32'hFFFF_FFFF, 1, "one corrected retry at B");
+  reg_read(1, ADDR_CNT_RETRAIN, count);
+  expect_that(count == 0, $sformatf("CNT_RETRAIN %0d at B", count));
+  u_crc_phy_tx_a.allow_inverted = 1'b0;
+  expect_healthy("INJ_CRC written in its clear cycle");
+endtask
+
+// Flip stored bits of beat 0 of a flit of A, one bit for each single word and two for the double
+task automatic flip_words(input int seq, input int singles[$], input int double_lane);
+  foreach (singles[i]) flip_stored_bit(1'b0, {seq[5:0], 2'd0}, 64 * singles[i]);
+  if (double_lane >= 0) begin
+    flip_stored_bit(1'b0, {seq[5:0], 2'd0}, 64 * double_lane);
+    flip_stored_bit(1'b0, {seq[5:0], 2'd0}, 64 * double_lane + 1);
+  end
+endtask
+
+// Send one flit of A that B will ask for again, and upset its stored words once it is written
+task automatic replay_with_upsets(input int singles[$], input int double_lane, output int seq,
+                                  output longint request_cycle);
+  int sent;
+  int requests;
+  seq = u_ref_a.wr_ptr;
+  sent = watch_count[0][SIDE_TX][FLIT_PROTOCOL];
+  requests = watch_count[1][SIDE_TX][FLIT_RETRY_REQ];
+  u_chan_ab.corrupt_seq(seq);
+  u_agent_a.start_random(1, 1'b1);
+  while (watch_count[0][SIDE_TX][FLIT_PROTOCOL] == sent) @(posedge clk);
+  flip_words(seq, singles, double_lane);
+  if (double_lane >= 0) allow_uncorrectable(0, seq, 0, double_lane);
+  while (watch_count[1][SIDE_TX][FLIT_RETRY_REQ] == requests) @(posedge clk);
+  request_cycle = watch_last_cycle[1][SIDE_TX][FLIT_RETRY_REQ];
+endtask
+
+// Events of several classes in one cycle. One replayed beat holds a corrected word and an
+// uncorrectable one, and FIRST_ERR is cleared in that cycle, so it must take the lower class.
+task automatic test_events_together();
+  int offset;
+  int seq;
+  int singles[$];
+  logic [31:0] previous[6];
+  logic [31:0] data;
+  logic [31:0] log;
+  longint request_cycle;
+  bit slverr;
+  u_phy.stall_mode = 2;
+  error_bring_up();
+  send_and_settle(10, 0);
+
+  // Find the cycle that counts a corrected word, the last that still reads the old count
+  offset = -1;
+  singles = '{0};
+  for (int probe = u_chan_ba.delay - 2; probe <= u_chan_ba.delay + 40; probe++) begin
+    reg_read(0, ADDR_CNT_ECC_CORR, previous[0]);
+    replay_with_upsets(singles, -1, seq, request_cycle);
+    u_apb_a.transfer_at(request_cycle + probe, 1'b0, ADDR_CNT_ECC_CORR, 0, 4'hF, data, slverr);
+    settle_replay();
+    if (data != previous[0]) break;
+    offset = probe;
+  end
+  $display("[cycle %0d] corrected word counted %0d cycles after B's request", cycle, offset);
+  expect_that(offset >= u_chan_ba.delay - 2 && offset < u_chan_ba.delay + 40,
+              "no cycle found that counts the corrected word");
+
+  // Replay a beat with an uncorrectable word in lane 0 and a corrected one in lane 1
+  for (int i = 0; i < 6; i++) reg_read(0, 12'(ADDR_CNT_CRC + 4 * i), previous[i]);
+  reg_write(0, ADDR_FATAL_LOG, 1);
+  singles = '{1};
+  replay_with_upsets(singles, 0, seq, request_cycle);
+  u_apb_a.transfer_at(request_cycle + offset, 1'b1, ADDR_FIRST_ERR, 32'h1, 4'hF, data, slverr);
+  wait_state(0, STATE_FATAL, 3000, "the uncorrectable word");
+  expect_that(corner_hits[CORNER_EVENTS_TOGETHER] > 0, "no two events met in one cycle");
+  expect_that(corner_events_last == 6'b001100, $sformatf(
+              "classes %06b met, ECC corrected and uncorrectable expected", corner_events_last));
+
+  // Check that every counter counted its own and the log took the lower class
+  reg_expect(0, ADDR_CNT_ECC_CORR, 32'hFFFF_FFFF, previous[2] + 1, "one more corrected word");
+  reg_expect(0, ADDR_CNT_ECC_UNCORR, 32'hFFFF_FFFF, previous[3] + 1,
+             "one more uncorrectable word");
+  reg_expect(0, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, previous[1] + 1, "one more replay");
+  reg_expect(0, ADDR_CNT_FATAL, 32'hFFFF_FFFF, previous[5] + 1, "one fatal error");
+  reg_expect(0, ADDR_FIRST_ERR, 32'hFF0F, {16'h0, 8'(seq), 4'h0, 3'd2, 1'b1},
+             "FIRST_ERR takes the corrected word of the two");
+  reg_read(0, ADDR_FATAL_LOG, log);
+  expect_that(log[7:4] == 6, $sformatf("FATAL_LOG %08h, expected cause 6", log));
+  expect_fatal_log(0, log);
+
+  // Wait out the channel before the link reset, as software must
+  wait_cycles(100);
+  recover_fatal_ends("the link after the uncorrectable word");
+  send_and_settle(20, 20);
+endtask
+
+// Two fatal causes in one cycle. A hears B's init flits from a forged phase 1 flit on, whose
+// expected number lies outside A's window, and the flit after it is a fresh phase 0 init flit.
+// A activates on sending its own phase 1 flit, and in the phase where its window check fails as
+// the fresh flit is decoded, the log must take cause 4.
+task automatic test_fatal_causes_together();
+  int rounds = 8;
+  int hits_before;
+  int hit_rounds = 0;
+  logic [31:0] log;
+  longint arrival;
+  u_phy.stall_mode = 2;
+  error_bring_up();
+  send_and_settle(20, 20);
+
+  for (int round = 0; round < rounds; round++) begin
+    for (int e = 0; e < 2; e++) reg_write(e, ADDR_FATAL_LOG, 1);
+    filter_start(0);
+    hits_before = corner_hits[CORNER_CAUSES_TOGETHER];
+    phase1_first(round % 4, 1'b1, init_flit((u_ref_a.wr_ptr + 100) & 255, 1'b0, 1'b1), arrival);
+    forge(0, init_flit(0, 1'b1, 1'b0));
+    $display("[cycle %0d] round %0d: phase %0d, peer number %0d and a fresh flit on the way",
+             arrival, round, round % 4, (u_ref_a.wr_ptr + 100) & 255);
+    wait_state(0, STATE_FATAL, 5000, "A after the forged init flits");
+    filter_stop(0);
+    reg_read(0, ADDR_FATAL_LOG, log);
+    expect_fatal_log(0, log);
+
+    // Check the cause where both met, and an allowed one elsewhere
+    if (corner_hits[CORNER_CAUSES_TOGETHER] > hits_before) begin
+      hit_rounds++;
+      $display("[cycle %0d] round %0d: both causes in one cycle, FATAL_LOG %08h", cycle, round,
+               log);
+      expect_that(corner_causes_last == 5'b01100, $sformatf(
+                  "round %0d: causes %05b met, 4 and 5 expected", round, corner_causes_last));
+      expect_that(log[0] && log[7:4] == 4, $sformatf(
+                  "round %0d: FATAL_LOG %08h after causes 4 and 5 in one cycle, cause 4 expected",
+                  round,
+                  log
+                  ));
+    end else begin
+      $display("[cycle %0d] round %0d: the causes came in different cycles (cause %0d logged)",
+               cycle, round, log[7:4]);
+      expect_that(log[0] && (log[7:4] == 4 || log[7:4] == 5), $sformatf(
+                  "round %0d: FATAL_LOG %08h, cause 4 or 5 expected", round, log));
+    end
+
+    // Wait out the channel before the link reset, as software must
+    wait_cycles(100);
+    recover_fatal_ends("the link after the forged init flits");
+    send_and_settle(10, 10);
+  end
+
+  $display("[cycle %0d] %0d of %0d rounds met both causes in one cycle", cycle, hit_rounds,
+           rounds);
+  expect_that(hit_rounds > 0, "no round met both fatal causes in one cycle");
+endtask
+
+// Place an idle flit with an acknowledge outside A's range on the way to A, in the place of B's
+// next flit, and return the cycle of its last beat at A
+task automatic forge_bad_ack(output longint arrival);
+  int arrivals;
+  bit [2047:0] flit;
+  flit = control_flit(FLIT_IDLE, u_ref_a.rx_expected, (u_ref_a.wr_ptr + 100) & 255, 1'b1);
+  arrivals = watch_count[0][SIDE_RX][FLIT_IDLE];
+  filter_start(0);
+  filter_all[0] = 1'b1;
+  forge(0, flit);
+  while (watch_count[0][SIDE_RX][FLIT_IDLE] == arrivals ||
+         watch_last_ack[0][SIDE_RX][FLIT_IDLE] != flit[19:12])
+    @(negedge clk);
+  filter_all[0] = 1'b0;
+  arrival = watch_last_cycle[0][SIDE_RX][FLIT_IDLE];
+endtask
+
+// Note the first cycle in which A reads fatal
+longint fatal_cycle_a = -1;
+
+task automatic watch_fatal_a();
+  fatal_cycle_a = -1;
+  fork
+    begin
+      while (!u_a.u_init.u_init_sva.in_fatal) @(negedge clk);
+      fatal_cycle_a = cycle;
+    end
+  join_none
+endtask
+
+// Act as software: link reset every end that reads fatal, at once, until both are active
+task automatic link_reset_fatal_ends(input int timeout, output int resets_b);
+  logic [31:0] status;
+  logic [31:0] log;
+  longint start;
+  start = cycle;
+  resets_b = 0;
+  do begin
+    reg_read(1, ADDR_LINK_STATUS, status);
+    if (status[2:0] == STATE_FATAL) begin
+      reg_read(1, ADDR_FATAL_LOG, log);
+      $display("[cycle %0d] B fatal with FATAL_LOG %08h, link reset at once", cycle, log);
+      expect_that(log[0] && log[7:4] == 5, $sformatf("B FATAL_LOG %08h, expected cause 5", log));
+      expect_fatal_log(1, log);
+      reg_write(1, ADDR_FATAL_LOG, 1);
+      reg_write(1, ADDR_CTRL, 32'h1);
+      resets_b++;
+    end
+    reg_read(0, ADDR_LINK_STATUS, status);
+    if (status[2:0] == STATE_FATAL) begin
+      $display("[cycle %0d] A fatal again, link reset at once", cycle);
+      reg_write(0, ADDR_CTRL, 32'h1);
+    end
+    reg_read(1, ADDR_LINK_STATUS, status);
+  end while (!(active_a && active_b && status[2:0] == STATE_ACTIVE) && cycle - start < timeout);
+  wait_state(0, STATE_ACTIVE, 100, "A after the link resets");
+  wait_state(1, STATE_ACTIVE, 100, "B after the link resets");
+endtask
+
+// Link reset of an end in the cycle after its fatal error, with a 100-cycle channel each way.
+// A becomes active and sends its first flit while B still sends fresh phase 1 init flits, and
+// an acknowledge outside A's range makes A fatal at once. B's phase 1 flits in the channel reach
+// A after its link reset, and the hold-off must keep them from completing A's new exchange.
+task automatic test_link_reset_after_fatal();
+  int offset;
+  int resets_b;
+  int stale;
+  longint arrival;
+  longint reset_cycle;
+  logic [31:0] log;
+  logic [31:0] data;
+  bit slverr;
+  u_phy.stall_mode = 2;
+  expect_that(u_chan_ab.delay == 100 && u_chan_ba.delay == 100,
+              "run with +CHANNEL_DELAY=100");
+
+  // Measure the cycles from the bad acknowledge to the fatal state on an active link
+  error_bring_up();
+  send_and_settle(10, 10);
+  watch_fatal_a();
+  forge_bad_ack(arrival);
+  wait_state(0, STATE_FATAL, 2000, "the acknowledge outside the range");
+  filter_stop(0);
+  offset = int'(fatal_cycle_a - arrival);
+  $display("[cycle %0d] A fatal %0d cycles after the last beat of the bad acknowledge", cycle,
+           offset);
+  expect_that(offset >= 3 && offset < 20, $sformatf("fatal offset %0d out of reach", offset));
+  wait_cycles(250);
+  recover_fatal_ends("the link after the measuring round");
+
+  // Bring A up first, so that B still sends fresh phase 1 init flits after A's first flit
+  bring_up_a_first();
+  u_ref_a.check_holdoff = 1'b1;
+  u_ref_b.check_holdoff = 1'b1;
+  u_agent_a.start_random(1, 1'b1);
+  while (u_ref_a.type_count[FLIT_PROTOCOL] == 0) @(posedge clk);
+  expect_that(!active_b, "B already active when A sent its first flit");
+
+  // Make A fatal and link reset it in the next cycle
+  watch_fatal_a();
+  forge_bad_ack(arrival);
+  u_apb_a.transfer_at(arrival + offset, 1'b1, ADDR_CTRL, 32'h1, 4'hF, data, slverr);
+  reset_cycle = arrival + offset + 1;
+  filter_stop(0);
+  $display("[cycle %0d] A fatal in cycle %0d, link reset in cycle %0d", cycle, fatal_cycle_a,
+           reset_cycle);
+  expect_that(!slverr && fatal_cycle_a == reset_cycle - 1, $sformatf(
+              "link reset in cycle %0d, A fatal in cycle %0d", reset_cycle, fatal_cycle_a));
+  reg_read(0, ADDR_FATAL_LOG, log);
+  expect_that(log[0] && log[7:4] == 3 && log[23:8] == 16'h0100, $sformatf(
+              "A FATAL_LOG %08h, expected cause 3 with ACK_PTR 0 and WR_PTR 1", log));
+  reg_write(0, ADDR_FATAL_LOG, 1);
+
+  // Count B's phase 1 init flits that reach A after its link reset
+  stale = 0;
+  fork
+    begin
+      repeat (2 * u_chan_ba.delay + 20) begin
+        @(negedge clk);
+        if (u_a.s_phy_rx_valid && u_a.s_phy_rx_sof && u_a.s_phy_rx_data[3:0] == FLIT_INIT &&
+            u_a.s_phy_rx_data[22])
+          stale++;
+      end
+    end
+  join_none
+
+  // Bring the link back with link resets only, then send both ways
+  link_reset_fatal_ends(20000, resets_b);
+  $display("[cycle %0d] link active again, %0d phase 1 init flits of B reached A after its reset, %0d link resets of B",
+           cycle, stale, resets_b);
+  expect_that(stale > 0, "no phase 1 init flit of B reached A after its link reset");
+  send_and_settle(60, 60);
+  wait_state(0, STATE_ACTIVE, 100, "A after the traffic");
+  wait_state(1, STATE_ACTIVE, 100, "B after the traffic");
+  $display("[cycle %0d] %0d flits A to B and %0d B to A delivered since the bring-up", cycle,
+           u_sb_ab.delivered, u_sb_ba.delivered);
+endtask
+
+string corner_request = "";
+int corner_test = 0;
+bit corner_finished = 1'b0;
+
+task automatic run_corners(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "cov_request_in_activation": corner_test = 1;
+    "cov_inject_write_at_clear": corner_test = 2;
+    "cov_events_together": corner_test = 3;
+    "cov_fatal_causes_together": corner_test = 4;
+    "rst_link_reset_after_fatal": corner_test = 5;
+    default: found = 1'b0;
+  endcase
+  if (!found) return;
+  corner_request = name;
+  wait (corner_finished);
+endtask
+
+// Start the requested test
+initial begin
+  wait (corner_test == 1);
+  test_request_in_activation();
+  corner_finished = 1'b1;
+end
+
+initial begin
+  wait (corner_test == 2);
+  test_inject_write_at_clear();
+  corner_finished = 1'b1;
+end
+
+initial begin
+  wait (corner_test == 3);
+  test_events_together();
+  corner_finished = 1'b1;
+end
+
+initial begin
+  wait (corner_test == 4);
+  test_fatal_causes_together();
+  corner_finished = 1'b1;
+end
+
+initial begin
+  wait (corner_test == 5);
+  test_link_reset_after_fatal();
+  corner_finished = 1'b1;
+end
