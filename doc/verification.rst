@@ -129,10 +129,11 @@ Features
    * - Init exchange, bring-up and activation replay
      - ``bring_up``, ``case_phase1_after_activate``,
        ``case_link_drop_first_bringup_a`` to ``_c``,
-       ``err_init_no_extra_retry_drop``, ``_retrain`` and ``_full``
+       ``err_init_no_extra_retry_drop``, ``_retrain`` and ``_full``,
+       ``cov_request_in_activation``
      - ``tlr_init_sva`` (``a_activate_*``, ``a_phase_rise``)
      - ``c_src_init``, ``c_down_to_init``, ``c_init_to_active``,
-       ``c_rewind_at_activate``
+       ``c_rewind_at_activate``, ``c_request_at_activate``
    * - Sequence numbers, header stamping and the CRC of every flit sent
      - every test
      - ``a_write_header``, ``a_retry_req_seq``, ``a_control_payload``
@@ -187,20 +188,25 @@ Features
      - ``c_apb_after_rst_n``
    * - Counters, saturation, logs and interrupt
      - ``csr_counters``, ``csr_logs``, ``csr_irq``, ``csr_same_cycle``,
-       ``cov_counter_saturation``, ``cov_fatal_clear_ack_range``
+       ``cov_counter_saturation``, ``cov_fatal_clear_ack_range``,
+       ``cov_events_together``, ``cov_fatal_causes_together``
      - ``count_step``, ``first_capture``, ``fatal_capture``,
-       ``irq_status_mask``
+       ``irq_status_mask``, ``a_fatal_lowest``
      - ``c_*_count_saturated``, ``c_first_clear_meets_event``,
-       ``c_fatal_clear_meets_event``, ``c_irq``
+       ``c_fatal_clear_meets_event``, ``c_events_together``,
+       ``c_fatal_causes_together``, ``c_irq``
    * - CRC and ECC injection
-     - ``csr_counters``, ``csr_ecc_double``, ``cov_inject_crc_replay``
-     - ``a_crc_injected``, ``a_inject``, ``inject_clear``
+     - ``csr_counters``, ``csr_ecc_double``, ``cov_inject_crc_replay``,
+       ``cov_inject_write_at_clear``
+     - ``a_crc_injected``, ``a_inject``, ``inject_clear``,
+       ``inject_write_wins``
      - ``c_crc_injected_new``, ``c_crc_injected_replay``,
-       ``c_ecc_inject_single``, ``c_ecc_inject_double``
+       ``c_ecc_inject_single``, ``c_ecc_inject_double``,
+       ``c_inject_write_at_clear``
    * - Reset of one end, link reset, and an access in the first cycle after
        each
      - ``rst_one_end_a``, ``rst_one_end_b``, ``rst_link_reset``,
-       ``rst_first_cycle``
+       ``rst_first_cycle``, ``rst_link_reset_after_fatal``
      - ``a_reset_quiet``, ``a_reset_to_down``, ``a_link_reset``,
        ``pready_reset``
      - ``c_apb_after_rst_n``, ``c_apb_after_link_reset``, ``c_fatal_to_down``
@@ -256,13 +262,13 @@ the counters with the number of events they caused.
        replay buffer bench (``ack_error`` only)
      - ``c_fatal_ack_range``
    * - Fatal cause 4, peer's expected number outside the window
-     - ``cov_init_window``
+     - ``cov_init_window``, ``cov_fatal_causes_together``
      - ``c_init_window_error``, ``c_fatal_init_window``
    * - Fatal cause 5, fresh phase 0 init flit after traffic
      - ``rst_one_end_a``, ``rst_one_end_b``, ``cov_peer_reset_in_init``
      - ``c_fatal_peer_reset``, ``c_init_to_fatal``
    * - Fatal cause 6, uncorrectable ECC error
-     - ``err_ecc_double``, ``csr_ecc_double``
+     - ``err_ecc_double``, ``csr_ecc_double``, ``cov_events_together``
      - ``c_fatal_ecc``
 
 Simultaneous events
@@ -294,17 +300,19 @@ events*) is checked as below.
      - ``cov_fatal_clear_ack_range``, ``cov_fatal_clear_meets_event``
      - ``c_fatal_clear_meets_event``
    * - Several events in one cycle
-     - none
-     - ``count_step`` (every counter counts its own, in every test)
+     - ``cov_events_together`` (ECC corrected and uncorrectable)
+     - ``count_step``, ``c_events_together``
    * - APB write of 1 to an injection bit in the cycle the block clears it
-     - none
-     - none
+     - ``cov_inject_write_at_clear`` (``INJ_CRC`` only)
+     - ``inject_write_wins``, ``c_inject_write_at_clear``
    * - Several fatal causes in one cycle
-     - none
-     - ``a_fatal_lowest`` (in every test)
+     - ``cov_fatal_causes_together`` (causes 4 and 5)
+     - ``a_fatal_lowest``, ``c_fatal_causes_together``
    * - A retry request and the init exchange's rewind in the same cycle
-     - ``err_request_at_activation`` (the request completes the exchange)
-     - ``a_rewind_seq`` (in every test)
+     - ``err_request_at_activation`` (the request completes the exchange),
+       ``cov_request_in_activation`` (the request meets an activation on
+       the end's own phase 1 flit)
+     - ``a_rewind_seq``, ``a_ack_raise``, ``c_request_at_activate``
    * - A retry request arriving while a replay is running
      - ``err_request_in_replay``, ``err_repeated_requests``
      - ``c_rewind_in_replay`` (not reached by ``err_request_in_replay``)
@@ -467,6 +475,117 @@ the requested number, is the one acknowledge A sends.
 ``err_request_window_held`` passes on seeds 181 to 183, with 24 requests 3 to
 7 cycles after the bad copy and six second requests 401 to 404 cycles after a
 lost one.
+
+Single-cycle corners
+--------------------
+
+The tests in ``dv/tests/tests_corners.list`` place two events in one cycle at
+end A. Such a cycle cannot be placed from the ports alone, so each test either
+measures it first or steps through the four phases of A's flit boundaries. The
+bound checkers flag the cycle, the test counts the flags, and it fails if the
+cycle was never reached. The expected outcomes are those of the specification's
+table of simultaneous events.
+
+``cov_request_in_activation`` drops the link with 30 flits of A outstanding and
+passes B's init flits to A only from B's first ``phase`` 1 flit on, so A
+activates on sending its own ``phase`` 1 flit. The receive filter turns B's next
+init flit into a retry request for the oldest flit that A holds. B has already
+delivered that flit, so the request's number lies behind the peer's expected
+number of the exchange and the two rewinds can be told apart. Eight rounds
+stall A's PHY by 0 to 3 cycles, so that the request reaches A at each phase of
+its flit boundaries. Where the request is decoded in the activation cycle, A
+must send one retry acknowledge carrying the request's number ahead of a single
+replay from that number, and neither end may send a request. Every round must
+end with both ends active and every flit delivered once.
+
+``cov_inject_write_at_clear`` places ``INJ_CRC`` on a replayed flit, whose
+choice lies a fixed number of cycles after B's retry request. It first finds
+the cycle in which the block clears the bit by reading ``CTRL`` at one offset
+per probe, and then writes 1 to ``INJ_CRC`` in that cycle. The bit must stay
+set, so the next replay of the same flit is hit as well. A must send two flits
+with an inverted CRC and three replays, ``CTRL`` must read 0 at the end, and B
+must count one corrected retry and no retrain.
+
+``cov_events_together`` replays a flit whose beat 0 holds an uncorrectable word
+in lane 0 and a corrected word in lane 1. It finds the cycle that counts a
+corrected word in the same way and clears ``FIRST_ERR`` in that cycle, because
+the replay event ahead of it would otherwise hold the log. ``CNT_ECC_CORR``,
+``CNT_ECC_UNCORR``, ``CNT_REPLAY`` and ``CNT_FATAL`` must each grow by one,
+``FIRST_ERR`` must hold class 2 with the flit's number, and ``FATAL_LOG`` must
+hold cause 6.
+
+``cov_fatal_causes_together`` passes B's init flits to A from a forged
+``phase`` 1 flit on, whose expected number lies outside A's window, and follows
+it with a forged fresh ``phase`` 0 flit. A has traffic behind it, so the fresh
+flit is a peer reset (cause 5) while the window check of the activation fails
+(cause 4). Eight rounds step through the phases as above. Where both causes
+meet in one cycle, ``FATAL_LOG`` must hold cause 4, and elsewhere it may hold
+either. Each round ends with link resets of both ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 40 22
+
+   * - Test
+     - Seed
+     - Corner cycle reached
+     - Result
+   * - ``cov_request_in_activation``
+     - 521
+     - 2 of 8 rounds (phase 2), requests for 80 and 200 with the peer's expected number at 94 and 214
+     - pass
+   * - ``cov_inject_write_at_clear``
+     - 522
+     - clear 72 cycles after the last beat of B's request, write in that cycle
+     - pass
+   * - ``cov_events_together``
+     - 523
+     - corrected word counted 70 cycles after the last beat of B's request, classes 2 and 3 together
+     - pass
+   * - ``cov_fatal_causes_together``
+     - 524
+     - 2 of 8 rounds (phase 0), cause 4 logged, cause 5 logged in the other six
+     - pass
+
+In the rounds of ``cov_request_in_activation`` where the request reached A in
+init before A had sent its ``phase`` 1 flit, A did not serve it. A sent the
+retry acknowledge of its init replay, which starts at the peer's expected
+number, and replayed from there. The specification does not say how an end in
+init treats a retry request (see Gaps).
+
+Link reset after a fatal error
+------------------------------
+
+``rst_link_reset_after_fatal`` (seed 305, 100-cycle channel each way) checks
+the init hold-off, which lets software link reset an end in any cycle after its
+fatal error. It first measures, on an active link, the cycles from the last
+beat of a forged acknowledge outside A's range to A's fatal state. It then
+brings A up first, so that B still sends fresh ``phase`` 1 init flits after A
+has sent its first protocol flit, makes A fatal with the same forged
+acknowledge, and writes ``CTRL.LINK_RESET`` so that the link reset falls in the
+cycle after the fatal state begins. From then on the test acts as software and
+link resets every end that reads fatal at once. It fails unless all of these
+hold:
+
+- the link reset falls in the cycle after A's fatal state begins, and A's
+  ``FATAL_LOG`` holds cause 3 with ``ACK_PTR`` 0 and ``WR_PTR`` 1;
+- at least one ``phase`` 1 init flit of B reaches A after its link reset;
+- B, if it declares fatal, logs cause 5 with pointers that the models accept;
+- both ends are active again within 20,000 cycles, and 60 new flits each way
+  are then delivered exactly once and in order.
+
+In this test the reference model also checks the hold-off. From the link reset
+cycle R up to cycle R + ``INIT_HOLDOFF``, every flit whose first beat leaves
+``m_phy_tx`` must be a fresh ``phase`` 0 init flit. The model follows writes to
+``INIT_HOLDOFF``, takes 256 after ``rst_n`` and starts no hold-off on
+``rst_n``. The check is off in every other test, because the RTL of this state
+has no hold-off and fails it after each link reset. You can turn it on for any
+test with ``+CHECK_HOLDOFF``.
+
+The RTL of this state has no hold-off, so ``rst_link_reset_after_fatal`` fails
+on it and is listed in ``dv/tests/known_issues.list``. End A took a stale
+``phase`` 1 init flit of B and sent a ``phase`` 1 flit 12 cycles after its link
+reset, which the reference model reported.
 
 Formal properties
 -----------------
@@ -651,7 +770,8 @@ Cover points are SVA ``cover property`` statements in the bound checkers, so
 each counts once per instance that reaches it. ``make coverage`` adds the hits
 of both ends and both benches, fails on any point that was not hit, and fails
 on a point declared in a checker that left no record. The hits below are those
-of the ``make coverage`` run of ``.ci/run`` on this repository.
+of the ``make coverage`` run of ``.ci/run`` on this repository, apart from the
+four points of the single-cycle corner tests (see Results).
 
 .. list-table::
    :header-rows: 1
@@ -827,6 +947,11 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
      - An activation replay from the acknowledge pointer, the peer's number having been acknowledged
      - 1
      - ``cov_rewind_target_passed``
+   * - ``c_request_at_activate``
+     - ``tlr_rrsm_sva``
+     - A retry request inside the window decoded in the activation cycle
+     - 2
+     - ``cov_request_in_activation``
    * - ``c_req_window_error``
      - ``tlr_rrsm_sva``
      - A retry request outside the window
@@ -972,6 +1097,11 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
      - Fatal cause 6
      - 7
      - ``cov_counter_saturation``, ``csr_ecc_double``, ``csr_irq`` and 2 more
+   * - ``c_fatal_causes_together``
+     - ``tlr_init_sva``
+     - Two or more fatal causes in one cycle before the end is fatal
+     - 2
+     - ``cov_fatal_causes_together``
    * - ``c_init_timeout``
      - ``tlr_init_sva``
      - A non-fresh init timeout
@@ -1042,6 +1172,16 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
      - A ``FATAL_LOG`` clear in the cycle of a new fatal error while the log is held
      - 2
      - ``cov_fatal_clear_ack_range``
+   * - ``c_inject_write_at_clear``
+     - ``tlr_csr_sva``
+     - An APB write of 1 to ``INJ_CRC`` in the cycle the block clears it
+     - 1
+     - ``cov_inject_write_at_clear``
+   * - ``c_events_together``
+     - ``tlr_csr_sva``
+     - Events of two or more counters in one cycle
+     - 1
+     - ``cov_events_together``
    * - ``c_irq``
      - ``tlr_csr_sva``
      - ``irq`` high
@@ -1174,7 +1314,13 @@ bench, with the one exclusion above.
      - 300 of 300
      - 100.0%
 
-All 80 cover points were hit. Full coverage here means that every block and
+All 80 cover points of that run were hit. The four points added with the
+single-cycle corner tests (``c_request_at_activate``, ``c_inject_write_at_clear``,
+``c_events_together`` and ``c_fatal_causes_together``) were not part of it.
+Their hits in the table above come from one run of the four tests on the
+coverage build (``TEST_LISTS=dv/tests/tests_corners.list bash
+scripts/run_tests.sh``), merged by ``verilator_coverage`` and counted by
+``scripts/coverage_report.py``. Full coverage here means that every block and
 every decision arm ran at least once. It does not mean that every condition
 inside a decision was seen both ways, because expression coverage is not
 measured.
@@ -1244,14 +1390,18 @@ These rules of the specification have no test that reaches them and no cover
 point. Where the table of simultaneous events names an assertion, that
 assertion checks the rule in every test if the case occurs.
 
-- A retry request that arrives in the first active cycle after another flit
-  has made the end active. An end turns active either on the checks of a
-  received flit, and the next flit's checks end at least four cycles later, or
-  on sending its own phase 1 flit, while the peer is still in init and sends
-  no request. Only a request that completes the exchange itself meets the
-  activation, and ``err_request_at_activation`` runs that case.
-- An APB write of 1 to an injection bit in the cycle the block clears it. The
-  clear follows the flit boundary choice, whose cycle a test cannot place ahead
-  of time from the ports.
-- Several events or several fatal causes in one cycle, and the class or cause
-  that the logs then take.
+- An APB write of 1 to ``INJ_ECC_SINGLE`` or ``INJ_ECC_DOUBLE`` in the cycle
+  the block clears it. Only ``INJ_CRC`` is tested, and ``inject_write_wins``
+  checks only ``INJ_CRC``.
+- Events of other classes in one cycle than ECC corrected with ECC
+  uncorrectable, and fatal causes in one cycle other than 4 with 5.
+- An uncorrectable word in a lane other than 0 of beat 0. The whole beat,
+  header included, then goes out as zeros, but the reference model and the CRC
+  monitor accept a zeroed header only from a zeroed lane 0, so the tests place
+  such words in lane 0.
+
+The specification does not say how an end in init that has heard its peer
+treats a retry request that arrives before the end has sent its ``phase`` 1
+flit. ``cov_request_in_activation`` meets this case in its phase 1 rounds, and
+the RTL leaves the request unserved and replays from the peer's expected
+number.

@@ -5,7 +5,7 @@ localparam int CORNER_INJECT_AT_CLEAR = 1;
 localparam int CORNER_EVENTS_TOGETHER = 2;
 localparam int CORNER_CAUSES_TOGETHER = 3;
 
-// Count the corner cycles of end A as its bound checkers see them
+// Count corner cycles at A
 int corner_hits[4];
 logic [5:0] corner_events_last;
 logic [4:0] corner_causes_last;
@@ -54,9 +54,9 @@ function automatic bit [2047:0] init_flit(int seq, bit fresh, bit phase);
   return flit;
 endfunction
 
-// Drop the link and let A hear B's init flits only from B's first phase 1 flit on. A's flit
-// boundaries are moved so that this flit's first beat reaches A at a chosen phase (0 to 3)
-// against them. The forged flit, if given, takes the place of that phase 1 flit.
+// Drop the link and pass B's init flits to A only from B's first phase 1 flit on
+// A's PHY is stalled so that this flit's first beat reaches A at a chosen phase (0 to 3) of A's
+// flit boundaries, because the activation cycle depends on that phase.
 task automatic phase1_first(input int phase, input bit forge_first, input bit [2047:0] first,
                             output longint arrival);
   longint sent;
@@ -67,7 +67,7 @@ task automatic phase1_first(input int phase, input bit forge_first, input bit [2
   wait_cycles(8);
   case_watch_start();
 
-  // Pass B's first phase 1 flit, which the channel takes at the next edge
+  // Pass B's first phase 1 flit
   while (!(u_b.m_phy_tx_valid && u_b.m_phy_tx_ready && u_b.m_phy_tx_sof &&
            u_b.m_phy_tx_data[3:0] == FLIT_INIT && u_b.m_phy_tx_data[22]))
     @(negedge clk);
@@ -78,7 +78,7 @@ task automatic phase1_first(input int phase, input bit forge_first, input bit [2
   end
   sent = cycle;
 
-  // Stall A's PHY to set the phase
+  // Set the phase
   last_a = case_tx_cycle[0][case_tx_cycle[0].size()-1];
   shift = int'((sent + u_chan_ba.delay - last_a) % 4);
   shift = (shift - phase + 4) % 4;
@@ -90,10 +90,10 @@ task automatic phase1_first(input int phase, input bit forge_first, input bit [2
   @(negedge clk);
 endtask
 
-// A retry request decoded in the cycle its receiver turns active on sending its own phase 1
-// flit. A hears B's init flits only from a phase 1 flit on, so A activates once it has sent one,
-// and the filter turns B's next init flit into a retry request. Each round moves A's flit
-// boundaries by one phase, so that one of every four rounds meets the activation.
+// Retry request in the activation cycle
+// A hears B first in phase 1, so A activates on sending its own phase 1 flit, and B's next init
+// flit is replaced by a request. Only one phase in four meets the activation cycle, so the
+// rounds step through the phases and the strict checks apply to the rounds that met it.
 task automatic test_request_in_activation();
   int rounds = 8;
   int hits_before;
@@ -112,7 +112,7 @@ task automatic test_request_in_activation();
   send_and_settle(20, 20);
 
   for (int round = 0; round < rounds; round++) begin
-    // Leave flits of A delivered but unacknowledged, and more in flight, at the drop
+    // Leave delivered flits unacknowledged
     u_agent_a.start_random(30, 1'b1);
     while (u_agent_a.to_send > 0 || tx_valid_a) @(negedge clk);
     wait_cycles(4);
@@ -121,7 +121,7 @@ task automatic test_request_in_activation();
     requests = watch_count[0][SIDE_RX][FLIT_RETRY_REQ];
     phase1_first(round % 4, 1'b0, '0, arrival);
 
-    // Ask for the oldest flit that A still holds, which B has already delivered
+    // Request A's oldest held flit
     seq = (u_ref_a.ack_seen + 1) & 255;
     next = u_ref_a.wr_ptr;
     owed_to_b = u_ref_b.rx_expected;
@@ -145,7 +145,7 @@ task automatic test_request_in_activation();
     filter_stop(0);
     print_sent_after_init(0, 6);
 
-    // Check the answer where the request met the activation
+    // Check the rounds that met it
     if (corner_hits[CORNER_REQUEST_AT_ACTIVATE] > hits_before) begin
       hit_rounds++;
       what = $sformatf("request in the activation cycle, round %0d", round);
@@ -163,8 +163,7 @@ task automatic test_request_in_activation();
   reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain at B");
 endtask
 
-// Corrupt the next new flit of A on its way, and return the cycle of the last beat of B's retry
-// request for it on B's m_phy_tx
+// Corrupt A's next flit and wait for B's request
 task automatic replay_from_request(output int seq, output longint request_cycle);
   int requests;
   seq = u_ref_a.wr_ptr;
@@ -175,15 +174,15 @@ task automatic replay_from_request(output int seq, output longint request_cycle)
   request_cycle = watch_last_cycle[1][SIDE_TX][FLIT_RETRY_REQ];
 endtask
 
-// Wait until B has delivered every flit of A and the link is quiet again
+// Wait for a quiet link
 task automatic settle_replay();
   wait_quiet_delivery(20000);
   wait_cycles(300);
 endtask
 
-// An APB write of INJ_CRC in the cycle the block clears the bit for a replayed flit. The replay
-// follows B's retry request through the channel, so its choice lies a fixed number of cycles
-// after the request.
+// INJ_CRC written in its clear cycle
+// The injection is placed on a replayed flit, because the replay follows B's request through
+// the channel and its choice lies a fixed number of cycles after the request.
 task automatic test_inject_write_at_clear();
   int offset;
   int seq;
@@ -198,7 +197,7 @@ task automatic test_inject_write_at_clear();
   send_and_settle(10, 0);
   u_crc_phy_tx_a.allow_inverted = 1'b1;
 
-  // Find the clear, the last cycle that still reads INJ_CRC set
+  // Find the clear cycle
   offset = -1;
   for (int probe = u_chan_ba.delay - 2; probe <= u_chan_ba.delay + 40; probe++) begin
     replay_from_request(seq, request_cycle);
@@ -213,7 +212,7 @@ task automatic test_inject_write_at_clear();
               "no cycle found that clears INJ_CRC");
   reg_expect(0, ADDR_CTRL, 32'h2, 0, "INJ_CRC cleared after the probes");
 
-  // Write the bit again in the clear cycle, so the next replay of the flit is hit as well
+  // Write the bit in that cycle
   reg_write(1, ADDR_CNT_CRC, 0);
   reg_write(0, ADDR_CNT_REPLAY, 0);
   inverted = u_crc_phy_tx_a.inverted;
@@ -239,7 +238,7 @@ task automatic test_inject_write_at_clear();
   expect_healthy("INJ_CRC written in its clear cycle");
 endtask
 
-// Flip stored bits of beat 0 of a flit of A, one bit for each single word and two for the double
+// Upset words of beat 0 of a stored flit
 task automatic flip_words(input int seq, input int singles[$], input int double_lane);
   foreach (singles[i]) flip_stored_bit(1'b0, {seq[5:0], 2'd0}, 64 * singles[i]);
   if (double_lane >= 0) begin
@@ -248,7 +247,7 @@ task automatic flip_words(input int seq, input int singles[$], input int double_
   end
 endtask
 
-// Send one flit of A that B will ask for again, and upset its stored words once it is written
+// Replay one flit with upsets
 task automatic replay_with_upsets(input int singles[$], input int double_lane, output int seq,
                                   output longint request_cycle);
   int sent;
@@ -265,8 +264,9 @@ task automatic replay_with_upsets(input int singles[$], input int double_lane, o
   request_cycle = watch_last_cycle[1][SIDE_TX][FLIT_RETRY_REQ];
 endtask
 
-// Events of several classes in one cycle. One replayed beat holds a corrected word and an
-// uncorrectable one, and FIRST_ERR is cleared in that cycle, so it must take the lower class.
+// Events of two classes in one cycle
+// One replayed beat holds an uncorrectable and a corrected word. FIRST_ERR is cleared in that
+// cycle, because the replay event ahead of it would otherwise hold the log.
 task automatic test_events_together();
   int offset;
   int seq;
@@ -280,7 +280,7 @@ task automatic test_events_together();
   error_bring_up();
   send_and_settle(10, 0);
 
-  // Find the cycle that counts a corrected word, the last that still reads the old count
+  // Find the counting cycle
   offset = -1;
   singles = '{0};
   for (int probe = u_chan_ba.delay - 2; probe <= u_chan_ba.delay + 40; probe++) begin
@@ -295,7 +295,9 @@ task automatic test_events_together();
   expect_that(offset >= u_chan_ba.delay - 2 && offset < u_chan_ba.delay + 40,
               "no cycle found that counts the corrected word");
 
-  // Replay a beat with an uncorrectable word in lane 0 and a corrected one in lane 1
+  // Replay both words
+  // The double error is placed in lane 0 because the models take a zeroed header only from a
+  // zeroed lane 0.
   for (int i = 0; i < 6; i++) reg_read(0, 12'(ADDR_CNT_CRC + 4 * i), previous[i]);
   reg_write(0, ADDR_FATAL_LOG, 1);
   singles = '{1};
@@ -306,7 +308,7 @@ task automatic test_events_together();
   expect_that(corner_events_last == 6'b001100, $sformatf(
               "classes %06b met, ECC corrected and uncorrectable expected", corner_events_last));
 
-  // Check that every counter counted its own and the log took the lower class
+  // Check counters and logs
   reg_expect(0, ADDR_CNT_ECC_CORR, 32'hFFFF_FFFF, previous[2] + 1, "one more corrected word");
   reg_expect(0, ADDR_CNT_ECC_UNCORR, 32'hFFFF_FFFF, previous[3] + 1,
              "one more uncorrectable word");
@@ -324,10 +326,9 @@ task automatic test_events_together();
   send_and_settle(20, 20);
 endtask
 
-// Two fatal causes in one cycle. A hears B's init flits from a forged phase 1 flit on, whose
-// expected number lies outside A's window, and the flit after it is a fresh phase 0 init flit.
-// A activates on sending its own phase 1 flit, and in the phase where its window check fails as
-// the fresh flit is decoded, the log must take cause 4.
+// Fatal causes 4 and 5 in one cycle
+// A first hears a forged phase 1 init flit with a peer number outside its window, then a fresh
+// phase 0 init flit. In one phase of four the window check fails as the fresh flit is decoded.
 task automatic test_fatal_causes_together();
   int rounds = 8;
   int hits_before;
@@ -351,7 +352,7 @@ task automatic test_fatal_causes_together();
     reg_read(0, ADDR_FATAL_LOG, log);
     expect_fatal_log(0, log);
 
-    // Check the cause where both met, and an allowed one elsewhere
+    // Check the logged cause
     if (corner_hits[CORNER_CAUSES_TOGETHER] > hits_before) begin
       hit_rounds++;
       $display("[cycle %0d] round %0d: both causes in one cycle, FATAL_LOG %08h", cycle, round,
@@ -381,8 +382,7 @@ task automatic test_fatal_causes_together();
   expect_that(hit_rounds > 0, "no round met both fatal causes in one cycle");
 endtask
 
-// Place an idle flit with an acknowledge outside A's range on the way to A, in the place of B's
-// next flit, and return the cycle of its last beat at A
+// Forge an acknowledge outside A's range
 task automatic forge_bad_ack(output longint arrival);
   int arrivals;
   bit [2047:0] flit;
@@ -398,7 +398,7 @@ task automatic forge_bad_ack(output longint arrival);
   arrival = watch_last_cycle[0][SIDE_RX][FLIT_IDLE];
 endtask
 
-// Note the first cycle in which A reads fatal
+// Note A's first fatal cycle
 longint fatal_cycle_a = -1;
 
 task automatic watch_fatal_a();
@@ -411,7 +411,7 @@ task automatic watch_fatal_a();
   join_none
 endtask
 
-// Act as software: link reset every end that reads fatal, at once, until both are active
+// Link reset fatal ends at once
 task automatic link_reset_fatal_ends(input int timeout, output int resets_b);
   logic [31:0] status;
   logic [31:0] log;
@@ -440,10 +440,9 @@ task automatic link_reset_fatal_ends(input int timeout, output int resets_b);
   wait_state(1, STATE_ACTIVE, 100, "B after the link resets");
 endtask
 
-// Link reset of an end in the cycle after its fatal error, with a 100-cycle channel each way.
-// A becomes active and sends its first flit while B still sends fresh phase 1 init flits, and
-// an acknowledge outside A's range makes A fatal at once. B's phase 1 flits in the channel reach
-// A after its link reset, and the hold-off must keep them from completing A's new exchange.
+// Link reset in the cycle after a fatal error
+// A sends its first flit while B still sends fresh phase 1 init flits, and A is made fatal and
+// link reset at once. B's phase 1 flits still in the 100-cycle channel reach A in its hold-off.
 task automatic test_link_reset_after_fatal();
   int offset;
   int resets_b;
@@ -457,7 +456,7 @@ task automatic test_link_reset_after_fatal();
   expect_that(u_chan_ab.delay == 100 && u_chan_ba.delay == 100,
               "run with +CHANNEL_DELAY=100");
 
-  // Measure the cycles from the bad acknowledge to the fatal state on an active link
+  // Measure the fatal delay
   error_bring_up();
   send_and_settle(10, 10);
   watch_fatal_a();
@@ -471,7 +470,7 @@ task automatic test_link_reset_after_fatal();
   wait_cycles(250);
   recover_fatal_ends("the link after the measuring round");
 
-  // Bring A up first, so that B still sends fresh phase 1 init flits after A's first flit
+  // Bring A up first
   bring_up_a_first();
   u_ref_a.check_holdoff = 1'b1;
   u_ref_b.check_holdoff = 1'b1;
@@ -479,7 +478,7 @@ task automatic test_link_reset_after_fatal();
   while (u_ref_a.type_count[FLIT_PROTOCOL] == 0) @(posedge clk);
   expect_that(!active_b, "B already active when A sent its first flit");
 
-  // Make A fatal and link reset it in the next cycle
+  // Make A fatal and link reset it
   watch_fatal_a();
   forge_bad_ack(arrival);
   u_apb_a.transfer_at(arrival + offset, 1'b1, ADDR_CTRL, 32'h1, 4'hF, data, slverr);
@@ -494,7 +493,7 @@ task automatic test_link_reset_after_fatal();
               "A FATAL_LOG %08h, expected cause 3 with ACK_PTR 0 and WR_PTR 1", log));
   reg_write(0, ADDR_FATAL_LOG, 1);
 
-  // Count B's phase 1 init flits that reach A after its link reset
+  // Count stale phase 1 flits at A
   stale = 0;
   fork
     begin
@@ -507,7 +506,7 @@ task automatic test_link_reset_after_fatal();
     end
   join_none
 
-  // Bring the link back with link resets only, then send both ways
+  // Recover and send both ways
   link_reset_fatal_ends(20000, resets_b);
   $display("[cycle %0d] link active again, %0d phase 1 init flits of B reached A after its reset, %0d link resets of B",
            cycle, stale, resets_b);

@@ -174,14 +174,18 @@ not done.
   both packers offering at once are not covered (`doc/formal.rst`). P1 (exactly
   once and in order) is proved only to 36 cycles, and P2 and P5 are bounded
   proofs because induction did not converge.
-- A retry request meets the activation rewind in a test only when the request
-  itself completes the init exchange (`err_request_at_activation`), where the
-  link is not yet active when the request is decoded and the init replay's
-  retry acknowledge answers it. No test reaches a request decoded in the
-  activation cycle itself. No test
-  reaches an injection bit written in the cycle the block clears it, or several
-  events or fatal causes in one cycle. Assertions check these cases if they
-  occur.
+- The single-cycle corner tests reach one case of each kind: a retry request
+  decoded in the activation cycle (`cov_request_in_activation`), an `INJ_CRC`
+  write in its clear cycle (`cov_inject_write_at_clear`), ECC corrected and
+  uncorrectable events in one cycle (`cov_events_together`) and fatal causes 4
+  and 5 in one cycle (`cov_fatal_causes_together`). No test writes an ECC
+  injection bit in its clear cycle, or meets other classes or causes in one
+  cycle. Assertions check these cases if they occur.
+- The specification does not say how an end in init treats a retry request
+  that arrives after it has heard its peer and before it has sent its phase 1
+  flit. The RTL leaves it unserved and replays from the peer's expected number.
+- `rst_link_reset_after_fatal` fails on this RTL, which has no init hold-off
+  after a link reset, and is listed in `dv/tests/known_issues.list`.
 - Mutant M31 is waived: it changes `m_phy_tx_sof` only while `m_phy_tx_valid`
   is low, where the specification defines no value.
 - With the platform's ASAP7 cell models, the gate-level testbench in Verilator
