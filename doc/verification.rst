@@ -197,12 +197,12 @@ Features
        ``c_fatal_causes_together``, ``c_irq``
    * - CRC and ECC injection
      - ``csr_counters``, ``csr_ecc_double``, ``cov_inject_crc_replay``,
-       ``cov_inject_write_at_clear``
+       ``cov_inject_write_at_clear``, ``cov_ecc_write_at_clear``
      - ``a_crc_injected``, ``a_inject``, ``inject_clear``,
-       ``inject_write_wins``
+       ``inject_write_wins``, ``ecc_write_wins``
      - ``c_crc_injected_new``, ``c_crc_injected_replay``,
        ``c_ecc_inject_single``, ``c_ecc_inject_double``,
-       ``c_inject_write_at_clear``
+       ``c_inject_write_at_clear``, ``c_ecc_write_at_clear``
    * - Reset of one end, link reset, and an access in the first cycle after
        each
      - ``rst_one_end_a``, ``rst_one_end_b``, ``rst_link_reset``,
@@ -303,8 +303,10 @@ events*) is checked as below.
      - ``cov_events_together`` (ECC corrected and uncorrectable)
      - ``count_step``, ``c_events_together``
    * - APB write of 1 to an injection bit in the cycle the block clears it
-     - ``cov_inject_write_at_clear`` (``INJ_CRC`` only)
-     - ``inject_write_wins``, ``c_inject_write_at_clear``
+     - ``cov_inject_write_at_clear`` (``INJ_CRC``), ``cov_ecc_write_at_clear``
+       (``INJ_ECC_SINGLE``)
+     - ``inject_write_wins``, ``ecc_write_wins``, ``c_inject_write_at_clear``,
+       ``c_ecc_write_at_clear``
    * - Several fatal causes in one cycle
      - ``cov_fatal_causes_together`` (causes 4 and 5)
      - ``a_fatal_lowest``, ``c_fatal_causes_together``
@@ -506,6 +508,13 @@ set, so the next replay of the same flit is hit as well. A must send two flits
 with an inverted CRC and three replays, ``CTRL`` must read 0 at the end, and B
 must count one corrected retry and no retrain.
 
+``cov_ecc_write_at_clear`` does the same for ``INJ_ECC_SINGLE``. A's packer
+offers a new flit when A sends the retry acknowledge of a replay, so the flit
+waits for the replay and its first word is written a fixed number of cycles
+after the acknowledge. After the write in the clear cycle, ``CTRL`` must still
+read the bit set, and a replay of the next new flit must count one corrected
+word.
+
 ``cov_events_together`` replays a flit whose beat 0 holds an uncorrectable word
 in lane 0 and a corrected word in lane 1. It finds the cycle that counts a
 corrected word in the same way and clears ``FIRST_ERR`` in that cycle, because
@@ -538,6 +547,10 @@ either. Each round ends with link resets of both ends.
      - 522
      - clear 72 cycles after the last beat of B's request, write in that cycle
      - pass
+   * - ``cov_ecc_write_at_clear``
+     - 525
+     - RESULT_ECC
+     - RESULT_ECC_PASS
    * - ``cov_events_together``
      - 523
      - corrected word counted 70 cycles after the last beat of B's request, classes 2 and 3 together
@@ -586,6 +599,18 @@ The RTL of this state has no hold-off, so ``rst_link_reset_after_fatal`` fails
 on it and is listed in ``dv/tests/known_issues.list``. End A took a stale
 ``phase`` 1 init flit of B and sent a ``phase`` 1 flit 12 cycles after its link
 reset, which the reference model reported.
+
+The test was also run on the RTL that adds the hold-off, built with this
+testbench, and it passed. A became fatal 4 cycles after the last beat of the
+forged acknowledge and was link reset in the next cycle, 48 ``phase`` 1 init
+flits of B reached A after its link reset, B declared fatal with cause 5 and
+was link reset at once, and both ends were active 508 cycles after A's link
+reset. In the same run the hold-off check was turned on with
+``+CHECK_HOLDOFF`` for every test, and the tests that link reset an end
+(``rst_one_end_a``, ``rst_one_end_b``, ``rst_link_reset``,
+``case_reset_one_end``, ``case_link_reset_stale_init``,
+``cov_counter_saturation``, ``cov_peer_reset_in_init`` and ``cov_init_window``)
+passed with it.
 
 Formal properties
 -----------------
@@ -771,7 +796,7 @@ each counts once per instance that reaches it. ``make coverage`` adds the hits
 of both ends and both benches, fails on any point that was not hit, and fails
 on a point declared in a checker that left no record. The hits below are those
 of the ``make coverage`` run of ``.ci/run`` on this repository, apart from the
-four points of the single-cycle corner tests (see Results).
+five points of the single-cycle corner tests (see Results).
 
 .. list-table::
    :header-rows: 1
@@ -1177,6 +1202,11 @@ four points of the single-cycle corner tests (see Results).
      - An APB write of 1 to ``INJ_CRC`` in the cycle the block clears it
      - 1
      - ``cov_inject_write_at_clear``
+   * - ``c_ecc_write_at_clear``
+     - ``tlr_csr_sva``
+     - An APB write of 1 to an ECC injection bit in the cycle the block clears it
+     - HITS_ECC
+     - ``cov_ecc_write_at_clear``
    * - ``c_events_together``
      - ``tlr_csr_sva``
      - Events of two or more counters in one cycle
@@ -1314,10 +1344,11 @@ bench, with the one exclusion above.
      - 300 of 300
      - 100.0%
 
-All 80 cover points of that run were hit. The four points added with the
+All 80 cover points of that run were hit. The five points added with the
 single-cycle corner tests (``c_request_at_activate``, ``c_inject_write_at_clear``,
-``c_events_together`` and ``c_fatal_causes_together``) were not part of it.
-Their hits in the table above come from one run of the four tests on the
+``c_ecc_write_at_clear``, ``c_events_together`` and ``c_fatal_causes_together``)
+were not part of it. Their hits in the table above come from one run of those
+tests on the
 coverage build (``TEST_LISTS=dv/tests/tests_corners.list bash
 scripts/run_tests.sh``), merged by ``verilator_coverage`` and counted by
 ``scripts/coverage_report.py``. Full coverage here means that every block and
@@ -1390,9 +1421,8 @@ These rules of the specification have no test that reaches them and no cover
 point. Where the table of simultaneous events names an assertion, that
 assertion checks the rule in every test if the case occurs.
 
-- An APB write of 1 to ``INJ_ECC_SINGLE`` or ``INJ_ECC_DOUBLE`` in the cycle
-  the block clears it. Only ``INJ_CRC`` is tested, and ``inject_write_wins``
-  checks only ``INJ_CRC``.
+- An APB write of 1 to ``INJ_ECC_DOUBLE`` in the cycle the block clears it.
+  ``ecc_write_wins`` checks it if it occurs.
 - Events of other classes in one cycle than ECC corrected with ECC
   uncorrectable, and fatal causes in one cycle other than 4 with 5.
 - An uncorrectable word in a lane other than 0 of beat 0. The whole beat,

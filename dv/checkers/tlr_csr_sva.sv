@@ -20,6 +20,9 @@ module tlr_csr_sva #(
     input wire link_reset,
     input wire inject_crc,
     input wire crc_injected,
+    input wire inject_ecc_single,
+    input wire inject_ecc_double,
+    input wire ecc_injected,
 
     input wire             fatal_event,
     input wire [      3:0] fatal_cause,
@@ -68,6 +71,8 @@ module tlr_csr_sva #(
   wire fatal_capture_due = fatal_event && (!fatal_valid_reg || fatal_clear);
   wire link_reset_write = rst_n && ctrl_write && s_apb_pwdata[CTRL_LINK_RESET_BIT];
   wire inject_write_at_clear = crc_injected && ctrl_write && s_apb_pwdata[CTRL_INJ_CRC_BIT];
+  wire ecc_write_at_clear = ecc_injected && ctrl_write &&
+      (s_apb_pwdata[CTRL_INJ_ECC_SINGLE_BIT] || s_apb_pwdata[CTRL_INJ_ECC_DOUBLE_BIT]);
   wire events_together = $countones(count_event) > 1;
 
   // Check ready and irq in reset
@@ -115,6 +120,11 @@ module tlr_csr_sva #(
 
   inject_write_wins :
   assert property (inject_write_at_clear |=> inject_crc);
+
+  ecc_write_wins :
+  assert property (ecc_write_at_clear |=>
+      inject_ecc_single == $past(s_apb_pwdata[CTRL_INJ_ECC_SINGLE_BIT]) &&
+      inject_ecc_double == $past(s_apb_pwdata[CTRL_INJ_ECC_DOUBLE_BIT]));
 
   // Check irq against status and mask
   irq_status_mask :
@@ -205,6 +215,9 @@ module tlr_csr_sva #(
   // Cover an injection write against its clear, and events that meet
   c_inject_write_at_clear :
   cover property (inject_write_at_clear);
+
+  c_ecc_write_at_clear :
+  cover property (ecc_write_at_clear);
 
   c_events_together :
   cover property (events_together);

@@ -4,15 +4,20 @@ localparam int CORNER_REQUEST_AT_ACTIVATE = 0;
 localparam int CORNER_INJECT_AT_CLEAR = 1;
 localparam int CORNER_EVENTS_TOGETHER = 2;
 localparam int CORNER_CAUSES_TOGETHER = 3;
+localparam int CORNER_ECC_AT_CLEAR = 4;
+
+string corner_request = "";
+int corner_test = 0;
+bit corner_finished = 1'b0;
 
 // Count corner cycles at A
-int corner_hits[4];
+int corner_hits[5];
 logic [5:0] corner_events_last;
 logic [4:0] corner_causes_last;
 
-initial for (int i = 0; i < 4; i++) corner_hits[i] = 0;
+initial for (int i = 0; i < 5; i++) corner_hits[i] = 0;
 
-always @(negedge clk) begin
+always @(negedge clk) if (corner_test != 0) begin
   if (u_a.u_rrsm.u_sva.request_at_activate) begin
     corner_hits[CORNER_REQUEST_AT_ACTIVATE]++;
     $display("[cycle %0d] A decodes a retry request for %0d in its activation cycle", cycle,
@@ -21,6 +26,11 @@ always @(negedge clk) begin
   if (u_a.u_csr.u_csr_sva.inject_write_at_clear) begin
     corner_hits[CORNER_INJECT_AT_CLEAR]++;
     $display("[cycle %0d] A takes a write of INJ_CRC in the cycle it clears the bit", cycle);
+  end
+  if (u_a.u_csr.u_csr_sva.ecc_write_at_clear) begin
+    corner_hits[CORNER_ECC_AT_CLEAR]++;
+    $display("[cycle %0d] A takes a write of INJ_ECC_SINGLE in the cycle it clears the bit",
+             cycle);
   end
   if (u_a.u_csr.u_csr_sva.events_together) begin
     corner_hits[CORNER_EVENTS_TOGETHER]++;
@@ -107,7 +117,7 @@ task automatic test_request_in_activation();
   int requests;
   longint arrival;
   string what;
-  u_phy.stall_mode = 2;
+  u_phy.stall_mode = u_phy.STALL_NONE;
   error_bring_up();
   send_and_settle(20, 20);
 
@@ -191,7 +201,7 @@ task automatic test_inject_write_at_clear();
   logic [31:0] count;
   longint request_cycle;
   bit slverr;
-  u_phy.stall_mode = 2;
+  u_phy.stall_mode = u_phy.STALL_NONE;
   error_bring_up();
   set_retry_timeout(300);
   send_and_settle(10, 0);
@@ -238,6 +248,66 @@ task automatic test_inject_write_at_clear();
   expect_healthy("INJ_CRC written in its clear cycle");
 endtask
 
+// INJ_ECC_SINGLE written in its clear cycle
+// The injection is placed on a new flit that A's packer offers once A sends its retry
+// acknowledge. The flit waits for the replay, so its write lies a fixed number of cycles after
+// the acknowledge.
+task automatic ecc_clear_round(input int offset, input bit is_write, output logic [31:0] data);
+  int seq;
+  longint request_cycle;
+  longint ack_cycle;
+  bit slverr;
+  replay_from_request(seq, request_cycle);
+  reg_write(0, ADDR_CTRL, 32'h4);
+  while (!(u_a.m_phy_tx_valid && u_a.m_phy_tx_ready && u_a.m_phy_tx_sof &&
+           u_a.m_phy_tx_data[3:0] == FLIT_RETRY_ACK))
+    @(negedge clk);
+  ack_cycle = cycle;
+  u_agent_a.start_random(1, 1'b1);
+  u_apb_a.transfer_at(ack_cycle + offset, is_write, ADDR_CTRL, 32'h4, 4'hF, data, slverr);
+  expect_that(!slverr, "CTRL access answered with pslverr");
+endtask
+
+task automatic test_ecc_write_at_clear();
+  int offset;
+  int seq;
+  logic [31:0] data;
+  logic [31:0] count;
+  longint request_cycle;
+  u_phy.stall_mode = u_phy.STALL_NONE;
+  error_bring_up();
+  set_retry_timeout(300);
+  send_and_settle(10, 0);
+
+  // Find the clear cycle
+  offset = -1;
+  for (int probe = 2; probe <= 40; probe++) begin
+    ecc_clear_round(probe, 1'b0, data);
+    settle_replay();
+    if (!data[2]) break;
+    offset = probe;
+  end
+  $display("[cycle %0d] INJ_ECC_SINGLE cleared %0d cycles after A's retry acknowledge", cycle,
+           offset);
+  expect_that(offset >= 2 && offset < 40, "no cycle found that clears INJ_ECC_SINGLE");
+  reg_expect(0, ADDR_CTRL, 32'h4, 0, "INJ_ECC_SINGLE cleared after the probes");
+
+  // Write the bit in that cycle
+  ecc_clear_round(offset, 1'b1, data);
+  settle_replay();
+  expect_that(corner_hits[CORNER_ECC_AT_CLEAR] > 0, "the write missed the clear cycle");
+  reg_expect(0, ADDR_CTRL, 32'h4, 32'h4, "INJ_ECC_SINGLE still set after the write");
+
+  // Check that the next flit takes it
+  reg_read(0, ADDR_CNT_ECC_CORR, count);
+  replay_from_request(seq, request_cycle);
+  settle_replay();
+  reg_expect(0, ADDR_CTRL, 32'h4, 0, "INJ_ECC_SINGLE cleared by the next flit");
+  reg_expect(0, ADDR_CNT_ECC_CORR, 32'hFFFF_FFFF, count + 1,
+             "the next flit's replay corrects the injected word");
+  expect_healthy("INJ_ECC_SINGLE written in its clear cycle");
+endtask
+
 // Upset words of beat 0 of a stored flit
 task automatic flip_words(input int seq, input int singles[$], input int double_lane);
   foreach (singles[i]) flip_stored_bit(1'b0, {seq[5:0], 2'd0}, 64 * singles[i]);
@@ -276,7 +346,7 @@ task automatic test_events_together();
   logic [31:0] log;
   longint request_cycle;
   bit slverr;
-  u_phy.stall_mode = 2;
+  u_phy.stall_mode = u_phy.STALL_NONE;
   error_bring_up();
   send_and_settle(10, 0);
 
@@ -335,7 +405,7 @@ task automatic test_fatal_causes_together();
   int hit_rounds = 0;
   logic [31:0] log;
   longint arrival;
-  u_phy.stall_mode = 2;
+  u_phy.stall_mode = u_phy.STALL_NONE;
   error_bring_up();
   send_and_settle(20, 20);
 
@@ -452,7 +522,7 @@ task automatic test_link_reset_after_fatal();
   logic [31:0] log;
   logic [31:0] data;
   bit slverr;
-  u_phy.stall_mode = 2;
+  u_phy.stall_mode = u_phy.STALL_NONE;
   expect_that(u_chan_ab.delay == 100 && u_chan_ba.delay == 100,
               "run with +CHANNEL_DELAY=100");
 
@@ -518,10 +588,6 @@ task automatic test_link_reset_after_fatal();
            u_sb_ab.delivered, u_sb_ba.delivered);
 endtask
 
-string corner_request = "";
-int corner_test = 0;
-bit corner_finished = 1'b0;
-
 task automatic run_corners(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -530,6 +596,7 @@ task automatic run_corners(input string name, output bit found);
     "cov_events_together": corner_test = 3;
     "cov_fatal_causes_together": corner_test = 4;
     "rst_link_reset_after_fatal": corner_test = 5;
+    "cov_ecc_write_at_clear": corner_test = 6;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -565,5 +632,11 @@ end
 initial begin
   wait (corner_test == 5);
   test_link_reset_after_fatal();
+  corner_finished = 1'b1;
+end
+
+initial begin
+  wait (corner_test == 6);
+  test_ecc_write_at_clear();
   corner_finished = 1'b1;
 end

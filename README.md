@@ -174,12 +174,13 @@ not done.
   both packers offering at once are not covered (`doc/formal.rst`). P1 (exactly
   once and in order) is proved only to 36 cycles, and P2 and P5 are bounded
   proofs because induction did not converge.
-- The single-cycle corner tests reach one case of each kind: a retry request
-  decoded in the activation cycle (`cov_request_in_activation`), an `INJ_CRC`
-  write in its clear cycle (`cov_inject_write_at_clear`), ECC corrected and
+- The single-cycle corner tests reach a retry request decoded in the
+  activation cycle (`cov_request_in_activation`), an `INJ_CRC`
+  and an `INJ_ECC_SINGLE` write in their clear cycles
+  (`cov_inject_write_at_clear`, `cov_ecc_write_at_clear`), ECC corrected and
   uncorrectable events in one cycle (`cov_events_together`) and fatal causes 4
-  and 5 in one cycle (`cov_fatal_causes_together`). No test writes an ECC
-  injection bit in its clear cycle, or meets other classes or causes in one
+  and 5 in one cycle (`cov_fatal_causes_together`). No test writes
+  `INJ_ECC_DOUBLE` in its clear cycle, or meets other classes or causes in one
   cycle. Assertions check these cases if they occur.
 - The specification does not say how an end in init treats a retry request
   that arrives after it has heard its peer and before it has sent its phase 1
