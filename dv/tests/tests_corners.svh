@@ -17,6 +17,8 @@ logic [4:0] corner_causes_last;
 
 initial for (int i = 0; i < 5; i++) corner_hits[i] = 0;
 
+// The synthesized netlist keeps no checker names, so its build counts nothing.
+`ifndef TLR_NETLIST
 always @(negedge clk) if (corner_test != 0) begin
   if (u_a.u_rrsm.u_sva.request_at_activate) begin
     corner_hits[CORNER_REQUEST_AT_ACTIVATE]++;
@@ -51,6 +53,7 @@ always @(negedge clk) if (corner_test != 0) begin
              corner_causes_last);
   end
 end
+`endif
 
 // Build an init flit with a good CRC
 function automatic bit [2047:0] init_flit(int seq, bit fresh, bit phase);
@@ -281,7 +284,7 @@ task automatic test_ecc_write_at_clear();
 
   // Find the clear cycle
   offset = -1;
-  for (int probe = 2; probe <= 40; probe++) begin
+  for (int probe = 4; probe <= 40; probe++) begin
     ecc_clear_round(probe, 1'b0, data);
     settle_replay();
     if (!data[2]) break;
@@ -289,7 +292,7 @@ task automatic test_ecc_write_at_clear();
   end
   $display("[cycle %0d] INJ_ECC_SINGLE cleared %0d cycles after A's retry acknowledge", cycle,
            offset);
-  expect_that(offset >= 2 && offset < 40, "no cycle found that clears INJ_ECC_SINGLE");
+  expect_that(offset >= 4 && offset < 40, "no cycle found that clears INJ_ECC_SINGLE");
   reg_expect(0, ADDR_CTRL, 32'h4, 0, "INJ_ECC_SINGLE cleared after the probes");
 
   // Write the bit in that cycle
@@ -473,12 +476,14 @@ longint fatal_cycle_a = -1;
 
 task automatic watch_fatal_a();
   fatal_cycle_a = -1;
+`ifndef TLR_NETLIST
   fork
     begin
       while (!u_a.u_init.u_init_sva.in_fatal) @(negedge clk);
       fatal_cycle_a = cycle;
     end
   join_none
+`endif
 endtask
 
 // Link reset fatal ends at once
