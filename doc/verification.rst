@@ -549,8 +549,8 @@ either. Each round ends with link resets of both ends.
      - pass
    * - ``cov_ecc_write_at_clear``
      - 525
-     - RESULT_ECC
-     - RESULT_ECC_PASS
+     - clear 11 cycles after the first beat of A's retry acknowledge, write in that cycle
+     - pass
    * - ``cov_events_together``
      - 523
      - corrected word counted 70 cycles after the last beat of B's request, classes 2 and 3 together
@@ -1205,7 +1205,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_ecc_write_at_clear``
      - ``tlr_csr_sva``
      - An APB write of 1 to an ECC injection bit in the cycle the block clears it
-     - HITS_ECC
+     - 1
      - ``cov_ecc_write_at_clear``
    * - ``c_events_together``
      - ``tlr_csr_sva``
@@ -1345,13 +1345,18 @@ bench, with the one exclusion above.
      - 100.0%
 
 All 80 cover points of that run were hit. The five points added with the
-single-cycle corner tests (``c_request_at_activate``, ``c_inject_write_at_clear``,
-``c_ecc_write_at_clear``, ``c_events_together`` and ``c_fatal_causes_together``)
-were not part of it. Their hits in the table above come from one run of those
-tests on the
-coverage build (``TEST_LISTS=dv/tests/tests_corners.list bash
-scripts/run_tests.sh``), merged by ``verilator_coverage`` and counted by
-``scripts/coverage_report.py``. Full coverage here means that every block and
+single-cycle corner tests (``c_request_at_activate``,
+``c_inject_write_at_clear``, ``c_ecc_write_at_clear``, ``c_events_together``
+and ``c_fatal_causes_together``) were not part of it. Their hits in the table
+above come from one run of ``dv/tests/tests_corners.list`` by
+``scripts/run_tests.sh`` on a build with the coverage options of ``make test``,
+merged by ``verilator_coverage`` and counted by ``scripts/coverage_report.py``.
+Eight other tests, run with the same checkers (``csr_counters``,
+``csr_ecc_double``, ``csr_same_cycle``, ``cov_inject_crc_replay``,
+``cov_init_window``, ``rst_link_reset``, ``case_link_reset_stale_init`` and
+``err_request_at_activation`` on seed 184), hit none of the five.
+
+Full coverage here means that every block and
 every decision arm ran at least once. It does not mean that every condition
 inside a decision was seen both ways, because expression coverage is not
 measured.
