@@ -587,30 +587,19 @@ hold:
 - both ends are active again within 20,000 cycles, and 60 new flits each way
   are then delivered exactly once and in order.
 
-In this test the reference model also checks the hold-off. From the link reset
+The reference model checks the hold-off in every test. From the link reset
 cycle R up to cycle R + ``INIT_HOLDOFF``, every flit whose first beat leaves
 ``m_phy_tx`` must be a fresh ``phase`` 0 init flit. The model follows writes to
 ``INIT_HOLDOFF``, takes 256 after ``rst_n`` and starts no hold-off on
-``rst_n``. The check is off in every other test, because the RTL of this state
-has no hold-off and fails it after each link reset. You can turn it on for any
-test with ``+CHECK_HOLDOFF``.
+``rst_n``.
 
-The RTL of this state has no hold-off, so ``rst_link_reset_after_fatal`` fails
-on it and is listed in ``dv/tests/known_issues.list``. End A took a stale
-``phase`` 1 init flit of B and sent a ``phase`` 1 flit 12 cycles after its link
-reset, which the reference model reported.
-
-The test was also run on the RTL that adds the hold-off, built with this
-testbench, and it passed. A became fatal 4 cycles after the last beat of the
-forged acknowledge and was link reset in the next cycle, 48 ``phase`` 1 init
-flits of B reached A after its link reset, B declared fatal with cause 5 and
-was link reset at once, and both ends were active 508 cycles after A's link
-reset. In the same run the hold-off check was turned on with
-``+CHECK_HOLDOFF`` for every test, and the tests that link reset an end
-(``rst_one_end_a``, ``rst_one_end_b``, ``rst_link_reset``,
-``case_reset_one_end``, ``case_link_reset_stale_init``,
-``cov_counter_saturation``, ``cov_peer_reset_in_init`` and ``cov_init_window``)
-passed with it.
+In ``rst_link_reset_after_fatal`` end A becomes fatal 4 cycles after the last
+beat of a forged acknowledge and is link reset in the next cycle. 48 ``phase``
+1 init flits of B reach A after its link reset, B declares fatal with cause 5
+and is link reset at once, and both ends are active 508 cycles after A's link
+reset. On an RTL without the hold-off, A took a stale ``phase`` 1 init flit of B
+and sent a ``phase`` 1 flit 12 cycles after its link reset, which the reference
+model reported.
 
 Formal properties
 -----------------

@@ -146,10 +146,8 @@ module tlr_ref_end #(
   bit link_reset_due = 1'b0;
 
   // Init hold-off after a link reset
-  // The check is off unless a test or +CHECK_HOLDOFF turns it on, because an RTL without
-  // INIT_HOLDOFF fails it after every link reset.
   localparam int HOLDOFF_RESET = 256;
-  bit check_holdoff = 1'b0;
+  bit check_holdoff = 1'b1;
   bit [15:0] holdoff_reg = 16'(HOLDOFF_RESET);
   longint holdoff_start = 0;
   longint holdoff_end = -1;
@@ -161,7 +159,6 @@ module tlr_ref_end #(
     wr_ptr = '0;
     ack_seen = 8'hff;
     for (int i = 0; i < 8; i++) type_count[i] = 0;
-    if ($test$plusargs("CHECK_HOLDOFF")) check_holdoff = 1'b1;
   end
 
   function automatic void fail(string message);
