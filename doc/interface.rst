@@ -406,6 +406,12 @@ included. An acknowledge received after the init flit can have passed ``P``
 the replay then starts at the oldest unacknowledged number instead. Any other
 ``P`` is outside the window, and the end declares fatal.
 
+An end in init never serves a retry request as a retry. Once it has heard its
+peer, a good retry request counts like any other good non-init flit towards
+becoming active, and the init replay then starts from ``P`` as above, whatever
+number the request carried. Before it has sent its own ``phase`` 1 flit, such a
+request has no effect at all.
+
 The init replay starts like any other replay. No flit starts in the cycle in
 which the end becomes active, because the replay's first number is chosen in
 the next cycle. At the next flit boundary the end sends a retry acknowledge
