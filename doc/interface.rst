@@ -408,9 +408,9 @@ the replay then starts at the oldest unacknowledged number instead. Any other
 
 An end in init never serves a retry request as a retry. Once it has heard its
 peer, a good retry request counts like any other good non-init flit towards
-becoming active, and the init replay then starts from ``P`` as above, whatever
-number the request carried. Before it has sent its own ``phase`` 1 flit, such a
-request has no effect at all.
+becoming active, also when it arrives before the end has sent its own ``phase``
+1 flit. The init replay then starts from ``P`` as above, whatever number the
+request carried.
 
 The init replay starts like any other replay. No flit starts in the cycle in
 which the end becomes active, because the replay's first number is chosen in
