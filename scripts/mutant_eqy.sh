@@ -4,14 +4,22 @@
 # Usage: mutant_eqy.sh ID
 # Applies row ID of dv/mutants/mutants.tsv to a copy of its file and asks eqy
 # whether the mutated unit equals the original. The SRAM macros are black boxes.
+# Exits 0 when every partition is proved equivalent, 1 when eqy finds a
+# difference, and 2 when the proof cannot run or ends undecided.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 id=${1:?mutant id}
-build=${BUILD_DIR:-$root/build/eqy}/$id
-flow_home=${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}
-libs="$flow_home/platforms/asap7/lib/NLDM"
-row=$(grep -P "^$id\t" "$root/dv/mutants/mutants.tsv") || { echo "eqy: FAIL, no row $id"; exit 1; }
+build=$(mkdir -p "${BUILD_DIR:-$root/build/eqy}" && cd "${BUILD_DIR:-$root/build/eqy}" && pwd)/$id
+
+# Check the tools and the macro libraries
+for tool in eqy yosys; do
+  command -v "$tool" > /dev/null || { echo "eqy: ERROR, $tool is not on PATH"; exit 2; }
+done
+[ -n "${FLOW_HOME:-}" ] || { echo "eqy: ERROR, FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts"; exit 2; }
+libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
+[ -f "$libs/fakeram7_256x256.lib" ] || { echo "eqy: ERROR, no macro library in $libs"; exit 2; }
+row=$(grep -P "^$id\t" "$root/dv/mutants/mutants.tsv") || { echo "eqy: ERROR, no row $id"; exit 2; }
 IFS=$'\t' read -r _ file line _ old new _ <<< "$row"
 unit=$(basename "$file" .v)
 
@@ -24,7 +32,7 @@ found=$(awk -v old="$old" -v want="$line" '
   { text = $0; sub(/^[[:space:]]+/, "", text) }
   text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = NR } }
   END { if (at) print at }' "$target")
-[ -n "$found" ] || { echo "eqy: FAIL, line of $id is gone"; exit 1; }
+[ -n "$found" ] || { echo "eqy: ERROR, line of $id is gone"; exit 2; }
 OLD="$old" NEW="$new" LINE="$found" perl -i -pe \
   'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' "$target"
 
@@ -50,10 +58,20 @@ depth 2
 EQY
 
 echo "eqy: proving $id ($file:$found) against the original $unit"
-if (cd "$build" && timeout 1800 eqy -j "${EQY_JOBS:-4}" -f "$id.eqy" > eqy.log 2>&1) && grep -q "PASS" "$build/eqy.log"; then
+status=0
+(cd "$build" && timeout "${PROOF_TIME_LIMIT:-1800}" eqy -j "${EQY_JOBS:-4}" -f "$id.eqy" > eqy.log 2>&1) ||
+  status=$?
+
+# Judge by the summary line and the status of each partition
+if [ "$status" -eq 0 ] && grep -q "Successfully proved designs equivalent" "$build/eqy.log"; then
   echo "eqy: $id PASS, equivalent"
-else
-  echo "eqy: $id FAIL or undecided, see $build/eqy.log"
-  tail -5 "$build/eqy.log"
+elif grep -qx "FAIL" "$build/$id"/strategies/*/*/status 2> /dev/null; then
+  echo "eqy: $id FAIL, a partition differs, see $build/eqy.log"
+  grep "Failed to prove" "$build/eqy.log" | tail -3
   exit 1
+else
+  [ "$status" -eq 124 ] && echo "eqy: $id timed out"
+  echo "eqy: $id UNDECIDED, see $build/eqy.log"
+  tail -5 "$build/eqy.log"
+  exit 2
 fi

@@ -1,14 +1,23 @@
 #!/usr/bin/env bash
 # Prove a mutant equivalent to its unit from reset
+#
+# Exits 0 when the miter is proved, 1 when ABC finds a difference, and 2 when
+# the proof cannot run or ends undecided.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 id=${1:?mutant id}
-build=${BUILD_DIR:-$root/build/reset_proof}/$id
-flow_home=${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}
-libs="$flow_home/platforms/asap7/lib/NLDM"
+build=$(mkdir -p "${BUILD_DIR:-$root/build/reset_proof}" && cd "${BUILD_DIR:-$root/build/reset_proof}" && pwd)/$id
 export TMPDIR=/tmp
-row=$(grep -P "^$id\t" "$root/dv/mutants/mutants.tsv") || { echo "proof: FAIL, no row $id"; exit 1; }
+
+# Check the tools and the macro libraries
+for tool in yosys yosys-abc python3; do
+  command -v "$tool" > /dev/null || { echo "proof: ERROR, $tool is not on PATH"; exit 2; }
+done
+[ -n "${FLOW_HOME:-}" ] || { echo "proof: ERROR, FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts"; exit 2; }
+libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
+[ -f "$libs/fakeram7_256x256.lib" ] || { echo "proof: ERROR, no macro library in $libs"; exit 2; }
+row=$(grep -P "^$id\t" "$root/dv/mutants/mutants.tsv") || { echo "proof: ERROR, no row $id"; exit 2; }
 IFS=$'\t' read -r _ file line _ old new _ <<< "$row"
 unit=$(basename "$file" .v)
 
@@ -21,12 +30,12 @@ found=$(awk -v old="$old" -v want="$line" '
   { text = $0; sub(/^[[:space:]]+/, "", text) }
   text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = NR } }
   END { if (at) print at }' "$target")
-[ -n "$found" ] || { echo "proof: FAIL, line of $id is gone"; exit 1; }
+[ -n "$found" ] || { echo "proof: ERROR, line of $id is gone"; exit 2; }
 OLD="$old" NEW="$new" LINE="$found" perl -i -pe \
   'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' "$target"
 if cmp -s "$root/$file" "$target"; then
-  echo "proof: FAIL, row $id did not change $file"
-  exit 1
+  echo "proof: ERROR, row $id did not change $file"
+  exit 2
 fi
 
 # Read one side, flatten it and turn the macros into ports
@@ -59,10 +68,10 @@ echo "proof: building the miter of $unit and $id ($file:$found)"
   echo "write_json ports.json"
 } > "$build/miter.ys"
 (cd "$build" && yosys -q -l miter.log miter.ys > /dev/null) ||
-  { echo "proof: FAIL, yosys could not build the miter, see $build/miter.log"; exit 1; }
+  { echo "proof: ERROR, yosys could not build the miter, see $build/miter.log"; exit 2; }
 
 # Wrap the miter so that reset is asserted in the first cycle
-python3 - "$build/ports.json" "$build/reset_first.v" <<'PY'
+python3 - "$build/ports.json" "$build/reset_first.v" <<'PY' || { echo "proof: ERROR, the reset wrapper was not written"; exit 2; }
 import json
 import sys
 
@@ -100,7 +109,7 @@ opt_clean
 write_aiger -zinit miter.aig
 YS
 (cd "$build" && yosys -q -l aig.log aig.ys > /dev/null 2>&1) ||
-  { echo "proof: FAIL, yosys could not map the miter, see $build/aig.log"; exit 1; }
+  { echo "proof: ERROR, yosys could not map the miter, see $build/aig.log"; exit 2; }
 
 # Prove that the miter output never rises
 echo "proof: running scorr and pdr"
@@ -109,8 +118,12 @@ echo "proof: running scorr and pdr"
 grep "i/o =" "$build/abc.log" | sed 's/\x1b\[[0-9;]*m//g; s/^/proof: /'
 if grep -q "Property proved" "$build/abc.log"; then
   echo "proof: $id PASS, equivalent from reset"
-else
-  echo "proof: $id FAIL or undecided, see $build/abc.log"
-  grep -E "asserted|Property|TIMEOUT|UNDECIDED" "$build/abc.log" | tail -3
+elif grep -q "was asserted in frame" "$build/abc.log"; then
+  echo "proof: $id FAIL, the units differ, see $build/abc.log"
+  grep "was asserted in frame" "$build/abc.log" | tail -1
   exit 1
+else
+  echo "proof: $id UNDECIDED, see $build/abc.log"
+  grep -E "Property|TIMEOUT|UNDECIDED" "$build/abc.log" | tail -3
+  exit 2
 fi
