@@ -4,6 +4,7 @@
 # Exits 0 when the miter is proved, 1 when ABC finds a difference, and 2 when
 # the proof cannot run or ends undecided.
 set -euo pipefail
+trap 'echo "proof: ERROR, a step failed"; exit 2' ERR
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 id=${1:?mutant id}
@@ -115,15 +116,35 @@ YS
 echo "proof: running scorr and pdr"
 (cd "$build" && timeout "${PROOF_TIME_LIMIT:-1800}" yosys-abc \
   -c "read_aiger miter.aig; print_stats; strash; scorr; print_stats; pdr" > abc.log 2>&1) || true
-grep "i/o =" "$build/abc.log" | sed 's/\x1b\[[0-9;]*m//g; s/^/proof: /'
-if grep -q "Property proved" "$build/abc.log"; then
-  echo "proof: $id PASS, equivalent from reset"
-elif grep -q "was asserted in frame" "$build/abc.log"; then
-  echo "proof: $id FAIL, the units differ, see $build/abc.log"
-  grep "was asserted in frame" "$build/abc.log" | tail -1
-  exit 1
-else
-  echo "proof: $id UNDECIDED, see $build/abc.log"
-  grep -E "Property|TIMEOUT|UNDECIDED" "$build/abc.log" | tail -3
-  exit 2
+grep "i/o =" "$build/abc.log" | sed 's/\x1b\[[0-9;]*m//g; s/^/proof: /' || true
+
+verdict=undecided
+grep -q "Property proved" "$build/abc.log" && verdict=proved
+grep -q "was asserted in frame" "$build/abc.log" && verdict=differs
+
+# Decide a miter that scorr has left without registers by one SAT call,
+# because pdr reports such a miter as undecided
+latches=$(grep "i/o =" "$build/abc.log" | tail -n 1 | sed -n 's/.*lat = *\([0-9]*\).*/\1/p' || true)
+if [ "$verdict" = undecided ] && [ "$latches" = 0 ]; then
+  echo "proof: scorr removed every register, running sat"
+  (cd "$build" && timeout "${PROOF_TIME_LIMIT:-1800}" yosys-abc \
+    -c "read_aiger miter.aig; strash; scorr; sat" > sat.log 2>&1) || true
+  grep -q "^UNSATISFIABLE" "$build/sat.log" && verdict=proved
+  grep -q "^SATISFIABLE" "$build/sat.log" && verdict=differs
 fi
+
+case "$verdict" in
+  proved)
+    echo "proof: $id PASS, equivalent from reset"
+    ;;
+  differs)
+    echo "proof: $id FAIL, the units differ, see $build/abc.log"
+    grep -h -E "was asserted in frame|^SATISFIABLE" "$build/abc.log" "$build/sat.log" 2> /dev/null | tail -n 1 || true
+    exit 1
+    ;;
+  *)
+    echo "proof: $id UNDECIDED, see $build/abc.log"
+    grep -E "Property|TIMEOUT|UNDECIDED" "$build/abc.log" | tail -3 || true
+    exit 2
+    ;;
+esac
