@@ -7,6 +7,7 @@
 # Exits 0 when every partition is proved equivalent, 1 when eqy finds a
 # difference, and 2 when the proof cannot run or ends undecided.
 set -euo pipefail
+trap 'echo "eqy: ERROR, a step failed"; exit 2' ERR
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 id=${1:?mutant id}
@@ -67,7 +68,7 @@ if [ "$status" -eq 0 ] && grep -q "Successfully proved designs equivalent" "$bui
   echo "eqy: $id PASS, equivalent"
 elif grep -qx "FAIL" "$build/$id"/strategies/*/*/status 2> /dev/null; then
   echo "eqy: $id FAIL, a partition differs, see $build/eqy.log"
-  grep "Failed to prove" "$build/eqy.log" | tail -3
+  grep "Failed to prove" "$build/eqy.log" | tail -3 || true
   exit 1
 else
   [ "$status" -eq 124 ] && echo "eqy: $id timed out"
