@@ -52,6 +52,11 @@ Running the checks
    * - ``make model``
      - The Murphi models (outside CI)
      - a model check fails or runs past its time limit
+   * - ``make mutants``
+     - Every row of the mutant table on its own mutated copy, and the proof
+       of every row listed as equivalent
+     - a row survives without a passing proof or a waiver, or ends without a
+       verdict (see Mutants)
 
 A test passes when it prints ``TEST PASSED``, no checker has reported an error
 and the cycle watchdog has not expired. You can run one test with
@@ -1236,6 +1241,164 @@ Test time in CI
 CI runs ``make test coverage`` in one invocation, so the test lists are
 simulated once, on the build that counts coverage. The README gives the CI
 time measured by ``.ci/run``.
+
+Mutants
+-------
+
+``make mutants`` checks that the tests notice faults in the RTL. Every row of
+``dv/mutants/mutants.tsv`` is a one-line fault, given as the text of a line in
+``rtl/`` and the text that replaces it, with the test that must catch it. The
+script copies the repository for each row, applies the fault to the copy only
+and runs the row's test there, ``MUTANT_JOBS`` rows at a time. Rows are only
+appended, and a row leaves the table only when its line is gone or the fault no
+longer builds.
+
+The test column names either a test of the simulation lists or a SymbiYosys
+task, written ``formal:FILE:TASK`` with a ``.sby`` file of ``dv/formal`` (for
+example ``formal:tlr_fv_pair.sby:bmc``). The task runs on the mutated copy at
+``SEQ_W = 4``, ``WINDOW = 4`` as in ``make formal``. A reach task cannot be
+named, because its witness trace would count as a kill for every mutant.
+
+Each row ends with one verdict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Verdict
+     - Meaning
+     - Run passes
+   * - ``KILLED``
+     - The test failed on a check, an assertion or the cycle watchdog, or the
+       formal task failed an assertion with a counterexample trace
+     - yes
+   * - ``PROVED``
+     - The mutant survived its test, and its proof in
+       ``dv/mutants/equivalent.tsv`` passed in this run
+     - yes
+   * - ``SURVIVED``
+     - The test or the formal task passed
+     - only for a row in ``dv/mutants/waivers.tsv``
+   * - ``SURVIVED_TIMEOUT``
+     - The simulation ran past ``MUTANT_TIME_LIMIT`` (3,600 s by default)
+     - only for a waived row
+   * - ``PROOF_FAILED``, ``PROOF_UNDECIDED``
+     - The proof found a difference, or it timed out, crashed or could not find
+       a tool or a file
+     - no
+   * - ``FORMAL_TIMEOUT``, ``FORMAL_ERROR``
+     - The formal task timed out or ended in an error
+     - no
+   * - ``NOT_BUILT``, ``LINE_GONE``, ``NO_TEST``
+     - The copy did not build, the old text is no longer in the file, or the
+       test is in no list or names no task that can kill
+     - no
+
+A row listed as equivalent that its test kills also fails the run, because the
+table and the proof then disagree. You can run some rows with ``MUTANT_IDS``
+(for example ``MUTANT_IDS="M11 M32"``) or the rows of some units with
+``MUTANT_UNITS``. ``MUTANT_TEST`` runs every selected row against one test in
+place of its own, which is how the other results of M32 below were taken.
+
+Equivalent mutants
+~~~~~~~~~~~~~~~~~~
+
+A mutant that no test can kill may be equivalent to the original RTL.
+``dv/mutants/equivalent.tsv`` gives each such row the command that proves it and
+the reason it holds. ``make mutants`` runs the command from the unmutated
+repository whenever the row survives its test, so an edit elsewhere in the unit
+that breaks the equivalence fails the row even though the mutated line has not
+changed. Both proof scripts exit 0 when the proof passes, 1 when they find a
+difference and 2 when they cannot decide, and both read the SRAM macro
+libraries from ``FLOW_HOME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Script
+     - Method
+   * - ``scripts/mutant_reset_proof.sh``
+     - A miter of the whole mutated unit against the original, with reset
+       asserted in the first cycle and the SRAM macros cut out, checked by ABC
+       ``scorr`` and ``pdr``. A miter that ``scorr`` leaves without registers is
+       decided by one SAT call.
+   * - ``scripts/mutant_eqy.sh``
+     - eqy with SAT induction, cutting both units at matching registers. It
+       cannot see that a changed reset value is overwritten before use.
+
+M11, M26 and M30 are proved by the reset miter. M11 was first proved with eqy,
+but eqy splits ``tlr_rbuf`` into 15,114 partitions and had not checked the first
+of them after ten minutes, so the cheaper proof is run instead.
+
+The wrap mutant
+~~~~~~~~~~~~~~~
+
+M32 replaces the window check of ``tlr_rrsm`` (``outside_window``) by a plain
+comparison, ``(seq < low) || (seq > high)``, without the modulo arithmetic. It
+gives the same answer as the original while ``ack_ptr`` is not above
+``wr_ptr``, so it goes wrong only when the outstanding flits span the wrap of
+the sequence numbers. That happens every 256 flits in the released build and
+every 16 at ``SEQ_W = 4``. A retry request inside such a window is then neither
+acknowledged nor replayed, and the end declares fatal cause 2 (retry request
+outside the window). An activation whose peer number lies inside such a window
+ends in fatal cause 4 in the same way.
+
+The results below were taken on the mutated copy that ``make mutants`` builds
+for M32, with ``MUTANT_IDS=M32`` and ``MUTANT_TEST`` naming each test or task.
+The last row was run by hand on the testbench of that copy, with the seeds and
+plusargs of the lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 42 18
+
+   * - Test or task
+     - Result on M32
+     - Time (s)
+   * - ``err_ack_wrap`` (seed 124)
+     - passes, so M32 survives
+     - 723
+   * - ``pair_bmc`` of ``make formal`` (``formal:tlr_fv_pair.sby:bmc``),
+       depth 36
+     - passes, so M32 survives
+     - 154
+   * - ``err_both_directions`` (seeds 111 and 112), the row's test
+     - fails on ``a_rewind_start`` in cycles 3379 and 3349, so M32 is killed
+     - not timed
+   * - The 84 entries of ``tests.list``, ``tests_error.list`` and
+       ``tests_cases.list``
+     - 18 fail and 66 pass (see below)
+     - not timed
+
+All 18 failures are assertions of ``tlr_rrsm_sva``, which checks the window
+with its own integer arithmetic: ``a_rewind_start`` in ``err_random``,
+``err_random_burst``, ``err_both_directions``, ``err_spurious_request``,
+``err_request_window_held`` (seeds 182 and 183) and ``framing_cut``, and
+``a_rewind_seq`` or ``a_init_ack`` in ``err_init_no_extra_retry_drop`` (seeds 171
+and 173), ``err_init_no_extra_retry_retrain`` and
+``err_init_no_extra_retry_full``. Each fired after the sequence numbers had
+wrapped, the earliest in cycle 3349. The tests that wrap the numbers without
+damaging a flit (``full_rate``, ``window`` and ``one_way``) pass, as they must,
+because only a retry request or an activation meets the changed check.
+
+``err_ack_wrap`` survives M32 although it damages flits at the wrap. It asks
+the channel to damage flit 255 and, 800 cycles later, flit 0, but the channel
+holds one such request at a time, and the second replaced the first before
+flit 255 was sent. Only flit 0 was damaged (one recovery sample), and by the
+time its retry request was checked ``ack_ptr`` had reached 0, so the window no
+longer spanned the wrap. ``err_both_directions`` is named in the row, because
+it kills M32 earliest, in its second round, which damages flit 230 of each end
+while the full window runs past 255.
+
+No task of ``make formal`` kills M32. ``pair_bmc`` cannot do so at any depth,
+because the pair harness checks P1, P3 and P6 only while neither end is fatal,
+and a request or activation that the mutant judges differently leads to a
+false fatal error two cycles later, before it can change a delivery. Its numbers also cannot wrap within 36 cycles, since the first flit
+is delivered at step 33 and a wrap needs 16 flits of four beats. A deeper run
+of ``pair_bmc`` was therefore not made. A harness that kills M32 must reach the
+wrap with a retry outstanding and fail on a fatal error in a trace that should
+recover, as ``p6_no_fatal`` of the quiet harness does.
 
 Gaps
 ----

@@ -59,7 +59,7 @@ software the counters, logs, interrupt and error injection.
 | `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds, `TEST_JOBS` at a time (all cores by default), on builds that count coverage |
 | `make coverage` | `make test`, then line, branch and cover point coverage of `rtl/` from that run (test plan in `doc/verification.rst`) |
 | `make formal` | SymbiYosys proofs on the reduced build, with the proof table (`doc/formal.rst`) |
-| `make mutants` | The mutant table `dv/mutants/mutants.tsv`, each row applied to a copy and run against its test, `MUTANT_JOBS` rows at a time |
+| `make mutants` | The mutant table `dv/mutants/mutants.tsv`, each row applied to a copy and run against its simulation test or SymbiYosys task, `MUTANT_JOBS` rows at a time, with the proof of every row listed as equivalent run again |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of `tlr_top` by the stock flow and slow-corner timing before placement (outside CI) |
 | `make pnr` | Layout of each unit by the stock OpenROAD flow on ASAP7, and the results table (outside CI, `doc/layout.rst`) |
@@ -79,10 +79,11 @@ mutants 1,463 s), with layout runs sharing the machine. The quiet-channel proof
 alone took 491 s on two cores, so a two-core run of this state should take
 about 55 minutes, well inside 120.
 
-`make elab`, `make synth`, `make pnr` and `make gls` read the flow and its macro
-files from the OpenROAD-flow-scripts installation named by
-`FLOW_HOME`. The tests need Verilator 5.052 and zlib (`zlib1g-dev`), and
-`make mutants` uses `ccache` when it is installed.
+`make elab`, `make synth`, `make pnr`, `make gls` and the equivalence proofs
+of `make mutants` read the flow and its macro files from the
+OpenROAD-flow-scripts installation named by `FLOW_HOME`. The tests need
+Verilator 5.052 and zlib (`zlib1g-dev`), and `make mutants` uses `ccache` when
+it is installed.
 
 ## Measured results
 
@@ -184,6 +185,13 @@ not done.
   occur.
 - Mutant M31 is waived: it changes `m_phy_tx_sof` only while `m_phy_tx_valid`
   is low, where the specification defines no value.
+- `err_ack_wrap` damages only one of the two flits it aims at the sequence wrap.
+  The channel model holds one damage request at a time, and the request for
+  flit 0 replaces the one for flit 255 before that flit is sent. The test does
+  not kill mutant M32 (a window check without modulo arithmetic), which
+  `err_both_directions` and 17 other entries of the lists kill. No task of
+  `make formal` kills M32, because the pair harness stops checking once an end
+  is fatal (see the test plan).
 - With the platform's ASAP7 cell models, the gate-level testbench in Verilator
   never brought the link up, while the same netlist comes up in Icarus and with
   cells that Yosys builds from their Liberty functions. `make gls` uses the
