@@ -55,8 +55,8 @@ Running the checks
    * - ``make mutants``
      - Every row of the mutant table on its own mutated copy, and the proof
        of every row listed as equivalent
-     - a row survives without a passing proof or a waiver, or ends without a
-       verdict (see Mutants)
+     - a row is neither killed, nor proved equivalent in the same run, nor
+       waived (see Mutants)
 
 A test passes when it prints ``TEST PASSED``, no checker has reported an error
 and the cycle watchdog has not expired. You can run one test with
@@ -1298,7 +1298,7 @@ A row listed as equivalent that its test kills also fails the run, because the
 table and the proof then disagree. You can run some rows with ``MUTANT_IDS``
 (for example ``MUTANT_IDS="M11 M32"``) or the rows of some units with
 ``MUTANT_UNITS``. ``MUTANT_TEST`` runs every selected row against one test in
-place of its own, which is how the other results of M32 below were taken.
+place of its own.
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
@@ -1331,6 +1331,40 @@ M11, M26 and M30 are proved by the reset miter. M11 was first proved with eqy,
 but eqy splits ``tlr_rbuf`` into 15,114 partitions and had not checked the first
 of them after ten minutes, so the cheaper proof is run instead.
 
+The table gives the proofs of one ``make mutants`` run with
+``MUTANT_IDS="M11 M26 M30 M32"`` and ``MUTANT_JOBS=2`` on the 8-core machine
+shared with a layout run and other jobs. The whole run took 1,494 s, of which
+543 s was the build of the unmutated testbench, and M32 was killed by its
+test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Test (survived)
+     - Proof
+     - Result
+     - Proof time (s)
+   * - M11
+     - ``tlr_rbuf``
+     - ``bring_up``
+     - ``scripts/mutant_reset_proof.sh M11``
+     - PASS
+     - 65
+   * - M26
+     - ``tlr_rbuf``
+     - ``err_random``
+     - ``scripts/mutant_reset_proof.sh M26``
+     - PASS
+     - 416
+   * - M30
+     - ``tlr_tx``
+     - ``bring_up``
+     - ``scripts/mutant_reset_proof.sh M30``
+     - PASS
+     - 20
+
 The wrap mutant
 ~~~~~~~~~~~~~~~
 
@@ -1344,10 +1378,12 @@ acknowledged nor replayed, and the end declares fatal cause 2 (retry request
 outside the window). An activation whose peer number lies inside such a window
 ends in fatal cause 4 in the same way.
 
-The results below were taken on the mutated copy that ``make mutants`` builds
-for M32, with ``MUTANT_IDS=M32`` and ``MUTANT_TEST`` naming each test or task.
-The last row was run by hand on the testbench of that copy, with the seeds and
-plusargs of the lists.
+The first three results below were measured by ``make mutants``, the first
+with ``MUTANT_IDS=M32`` when the row still named ``err_ack_wrap``, the second
+with ``MUTANT_TEST`` naming the formal task and the third in the run above. The
+simulation times include the build of the mutated testbench. The last row was run by hand on the
+testbench that ``make mutants`` built for M32, with the seeds and plusargs of
+the lists.
 
 .. list-table::
    :header-rows: 1
@@ -1365,7 +1401,7 @@ plusargs of the lists.
      - 154
    * - ``err_both_directions`` (seeds 111 and 112), the row's test
      - fails on ``a_rewind_start`` in cycles 3379 and 3349, so M32 is killed
-     - not timed
+     - 717
    * - The 84 entries of ``tests.list``, ``tests_error.list`` and
        ``tests_cases.list``
      - 18 fail and 66 pass (see below)
@@ -1378,8 +1414,8 @@ with its own integer arithmetic: ``a_rewind_start`` in ``err_random``,
 ``a_rewind_seq`` or ``a_init_ack`` in ``err_init_no_extra_retry_drop`` (seeds 171
 and 173), ``err_init_no_extra_retry_retrain`` and
 ``err_init_no_extra_retry_full``. Each fired after the sequence numbers had
-wrapped, the earliest in cycle 3349. The tests that wrap the numbers without
-damaging a flit (``full_rate``, ``window`` and ``one_way``) pass, as they must,
+wrapped, the earliest in cycle 3349. The tests that wrap the numbers with a
+full window but damage no flit (``window`` and ``one_way``) pass, as they must,
 because only a retry request or an activation meets the changed check.
 
 ``err_ack_wrap`` survives M32 although it damages flits at the wrap. It asks
@@ -1394,9 +1430,10 @@ while the full window runs past 255.
 No task of ``make formal`` kills M32. ``pair_bmc`` cannot do so at any depth,
 because the pair harness checks P1, P3 and P6 only while neither end is fatal,
 and a request or activation that the mutant judges differently leads to a
-false fatal error two cycles later, before it can change a delivery. Its numbers also cannot wrap within 36 cycles, since the first flit
-is delivered at step 33 and a wrap needs 16 flits of four beats. A deeper run
-of ``pair_bmc`` was therefore not made. A harness that kills M32 must reach the
+false fatal error two cycles later, before it can change a delivery. Its
+numbers also cannot wrap within 36 cycles, since the first flit is delivered at
+step 33 and a wrap needs 16 flits of four beats. A deeper run of ``pair_bmc``
+was therefore not made. A harness that kills M32 must reach the
 wrap with a retry outstanding and fail on a fatal error in a trace that should
 recover, as ``p6_no_fatal`` of the quiet harness does.
 

@@ -104,7 +104,7 @@ fails a test that misses one.
 | Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (300 of 300 arms) | `make coverage` |
 | Cover points of the test plan | all hit | 80 of 80 | `make coverage` |
 | Proofs at `SEQ_W=4`, `WINDOW=4` | every task passes | 11 of 11 tasks pass in 508 s: P3 and P4 proved by induction, P1, P2 and P5 bounded at 36, 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 3 proved equivalent (M11, M26, M30), 1 waived (M31), none surviving, in 560 s | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 3 proved equivalent (M11, M26, M30), 1 waived (M31), none surviving, in 560 s, before row M32 was added and before the proofs were run by `make mutants`. M11, M26, M30 and M32 alone, with the proofs run: M32 killed and 3 proofs passing, in 1,494 s at `MUTANT_JOBS=2` | `make mutants` |
 | Cells after synthesis, ASAP7 | none set | 64,490 (64,486 standard cells, 4 macros) | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +233 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
