@@ -59,7 +59,7 @@ software the counters, logs, interrupt and error injection.
 | `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds, `TEST_JOBS` at a time (all cores by default), on builds that count coverage |
 | `make coverage` | `make test`, then line, branch and cover point coverage of `rtl/` from that run (test plan in `doc/verification.rst`) |
 | `make formal` | SymbiYosys proofs on the reduced build, with the proof table (`doc/formal.rst`) |
-| `make mutants` | The mutant table `dv/mutants/mutants.tsv`, each row applied to a copy and run against its test, `MUTANT_JOBS` rows at a time |
+| `make mutants` | The mutant table `dv/mutants/mutants.tsv`, each row applied to a copy and run against its simulation test or SymbiYosys task, `MUTANT_JOBS` rows at a time, with the proof of every row listed as equivalent run again |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of `tlr_top` by the stock flow and slow-corner timing before placement (outside CI) |
 | `make budget` | Port budgets of every unit in `syn/unit_budget.tcl`, from the synthesized `tlr_top` with its units kept (outside CI, `doc/layout.rst`) |
@@ -80,10 +80,11 @@ mutants 1,463 s), with layout runs sharing the machine. The quiet-channel proof
 alone took 491 s on two cores, so a two-core run of this state should take
 about 55 minutes, well inside 120.
 
-`make elab`, `make synth`, `make budget`, `make pnr` and `make gls` read the flow and its macro
-files from the OpenROAD-flow-scripts installation named by
-`FLOW_HOME`. The tests need Verilator 5.052 and zlib (`zlib1g-dev`), and
-`make mutants` uses `ccache` when it is installed.
+`make elab`, `make synth`, `make budget`, `make pnr`, `make gls` and the
+equivalence proofs of `make mutants` read the flow and its macro files from
+the OpenROAD-flow-scripts installation named by `FLOW_HOME`. The tests need
+Verilator 5.052 and zlib (`zlib1g-dev`), and `make mutants` uses `ccache` when
+it is installed.
 
 ## Measured results
 
@@ -104,7 +105,7 @@ fails a test that misses one.
 | Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (300 of 300 arms) | `make coverage` |
 | Cover points of the test plan | all hit | 80 of 80 | `make coverage` |
 | Proofs at `SEQ_W=4`, `WINDOW=4` | every task passes | 11 of 11 tasks pass in 508 s: P3 and P4 proved by induction, P1, P2 and P5 bounded at 36, 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 3 proved equivalent (M11, M26, M30), 1 waived (M31), none surviving, in 560 s | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 3 proved equivalent (M11, M26, M30), 1 waived (M31), none surviving, in 560 s, before row M32 was added and before the proofs were run by `make mutants`. M11, M26, M30 and M32 alone, with the proofs run: M32 killed and 3 proofs passing, in 1,494 s at `MUTANT_JOBS=2` | `make mutants` |
 | Cells after synthesis, ASAP7 | none set | 64,490 (64,486 standard cells, 4 macros) | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +233 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
@@ -209,6 +210,13 @@ not done.
   after a link reset, and is listed in `dv/tests/known_issues.list`.
 - Mutant M31 is waived: it changes `m_phy_tx_sof` only while `m_phy_tx_valid`
   is low, where the specification defines no value.
+- `err_ack_wrap` damages only one of the two flits it aims at the sequence wrap.
+  The channel model holds one damage request at a time, and the request for
+  flit 0 replaces the one for flit 255 before that flit is sent. The test does
+  not kill mutant M32 (a window check without modulo arithmetic), which
+  `err_both_directions` and 17 other entries of the lists kill. No task of
+  `make formal` kills M32, because the pair harness stops checking once an end
+  is fatal (see the test plan).
 - With the platform's ASAP7 cell models, the gate-level testbench in Verilator
   never brought the link up, while the same netlist comes up in Icarus and with
   cells that Yosys builds from their Liberty functions. `make gls` uses the
