@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 RTL_FILES := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/tlr.f)
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage model formal synth pnr gls mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage model formal formal-deep synth pnr gls mutants clean
 
 all: lint elab test
 
@@ -48,6 +48,10 @@ model:
 
 formal:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/formal bash scripts/formal.sh
+
+# Deep bounded proofs and wrap witnesses, outside CI
+formal-deep:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/formal-deep FORMAL_SET=deep bash scripts/formal.sh
 
 synth:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/synth bash scripts/synth.sh

@@ -7,22 +7,42 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build_dir=$(mkdir -p "${BUILD_DIR:-$root/build/formal}" && cd "${BUILD_DIR:-$root/build/formal}" && pwd)
 jobs=${FORMAL_JOBS:-$(nproc)}
 
+set_name=${FORMAL_SET:-ci}
+
 # Task, .sby file, kind, properties. A reach task passes when it finds its
 # witness trace, which shows that the bounded tasks beside it are not vacuous.
-# The quiet-channel tasks take longest, so they start first.
-tasks=(
-  "quiet_bmc    tlr_fv_quiet.sby bounded    P6 delivery within 48 cycles of a quiet channel"
-  "quiet_reach  tlr_fv_quiet.sby reach      P6 flit accepted while failing, delivered from a replay"
-  "rbuf_prove   tlr_fv_rbuf.sby  induction  P3 acknowledge covers the freed entries"
-  "end_window   tlr_fv_end.sby   induction  P4 at most WINDOW outstanding"
-  "end_retry    tlr_fv_end.sby   bounded    P5 retry request leaves within 5 cycles"
-  "end_reach    tlr_fv_end.sby   reach      P5 request leaves with window full and s_tx stalled"
-  "rx_bmc       tlr_fv_rx.sby    bounded    P2 m_rx only after CRC and sequence checks"
-  "rx_reach     tlr_fv_rx.sby    reach      P2 delivery after a bad flit"
-  "pair_bmc     tlr_fv_pair.sby  bounded    P1 exactly once in order, P3 acknowledged only if delivered"
-  "pair_reach   tlr_fv_pair.sby  reach      P1 deliveries at both ends"
-  "pair_recovery tlr_fv_pair.sby reach      P1 delivery after a retry that succeeded"
-)
+# The ci set runs in make formal. The deep set runs in make formal-deep and
+# holds the tasks that take longer than about ten minutes on one core. The
+# longest tasks of a set start first.
+case "$set_name" in
+  ci)
+    tasks=(
+      "quiet_bmc    tlr_fv_quiet.sby bounded    P6 delivery within 48 cycles of a quiet channel"
+      "quiet_reach  tlr_fv_quiet.sby reach      P6 flit accepted while failing, delivered from a replay"
+      "rbuf_prove   tlr_fv_rbuf.sby  induction  P3 acknowledge covers the freed entries"
+      "end_window   tlr_fv_end.sby   induction  P4 at most WINDOW outstanding"
+      "end_retry    tlr_fv_end.sby   bounded    P5 retry request leaves within 5 cycles"
+      "end_reach    tlr_fv_end.sby   reach      P5 request leaves with window full and s_tx stalled"
+      "rx_bmc       tlr_fv_rx.sby    bounded    P2 m_rx only after CRC and sequence checks"
+      "rx_reach     tlr_fv_rx.sby    reach      P2 delivery after a bad flit"
+      "pair_bmc     tlr_fv_pair.sby  bounded    P1 exactly once in order, P3 acknowledged only if delivered"
+      "pair_reach   tlr_fv_pair.sby  reach      P1 deliveries at both ends"
+      "pair_recovery tlr_fv_pair.sby reach      P1 delivery after a retry that succeeded"
+    )
+    ;;
+  deep)
+    tasks=(
+      "deep_bmc     tlr_fv_deep.sby  bounded    P1 both ways, P7 oldest owed flit delivered or fatal, any failing period"
+      "deep_retry   tlr_fv_deep.sby  reach      P7 request after the numbers wrap, replayed and delivered"
+      "deep_wrap    tlr_fv_deep.sby  reach      P1 delivery after the numbers wrap"
+    )
+    ;;
+  # P1 by induction on tlr_fv_mark.sby: its set goes here
+  *)
+    echo "formal: FAIL, unknown task set $set_name"
+    exit 1
+    ;;
+esac
 
 for tool in sby yosys yosys-abc yices-smt2; do
   if ! command -v "$tool" > /dev/null; then
@@ -58,7 +78,7 @@ run_task() {
 }
 
 # Keep at most $jobs tasks running
-echo "formal: ${#tasks[@]} tasks, $jobs at a time, results in $build_dir"
+echo "formal: set $set_name, ${#tasks[@]} tasks, $jobs at a time, results in $build_dir"
 total_start=$(date +%s)
 for entry in "${tasks[@]}"; do
   read -r name file kind _ <<< "$entry"
