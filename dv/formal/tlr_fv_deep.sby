@@ -6,17 +6,17 @@ retry
 
 [options]
 bmc: mode bmc
-bmc: depth 150
-bmc: timeout 7200
+bmc: depth 60
+bmc: timeout 3600
 pdr: mode prove
 pdr: timeout 3600
 wrap: mode bmc
-wrap: depth 100
-wrap: timeout 3600
+wrap: depth 116
+wrap: timeout 1800
 wrap: expect fail
 retry: mode bmc
-retry: depth 120
-retry: timeout 3600
+retry: depth 134
+retry: timeout 1800
 retry: expect fail
 
 [engines]

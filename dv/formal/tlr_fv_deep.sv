@@ -6,10 +6,6 @@ module tlr_fv_deep #(
     // flits, which shortens their search and keeps every trace they find
     // a trace of the proof tasks
     parameter FAULTS_FROM = 0,
-    // Number of faulty cycles allowed in a trace, where 0 sets no limit. A
-    // faulty cycle can drop or corrupt a flit in each direction and stall
-    // each end.
-    parameter FAULT_LIMIT = 0,
     // Set to 0 to send zero payloads, for a task that leaves out P1
     parameter TAGGED = 1
 ) (
@@ -36,7 +32,6 @@ module tlr_fv_deep #(
   localparam [3:0] TYPE_PROTOCOL = 4'h1;
   localparam [2:0] LINK_ACTIVE = 3'd2;
   localparam [2:0] LINK_FATAL = 3'd4;
-  localparam [2:0] SRC_RETRY_REQ = 3'd1;
   localparam [2:0] SRC_REPLAY = 3'd3;
   localparam [11:0] REG_RETRY_TIMEOUT = 12'h008;
   localparam [11:0] REG_INIT_TIMEOUT = 12'h00C;
@@ -54,7 +49,6 @@ module tlr_fv_deep #(
   // keep it quiet for good. Inputs are gated rather than assumed, so that the
   // quiet cycles see constants.
   reg quiet_reg;
-
   reg [7:0] delivered_b_reg;
 
   wire quiet = rst_n && (quiet_reg || quiet_now);
@@ -155,13 +149,6 @@ module tlr_fv_deep #(
       .out_sof  (chan_sof_ba),
       .out_valid(chan_valid_ba)
   );
-
-  // Note a cycle that spends the fault budget
-  wire fault_ab = phy_tx_valid_a && phy_tx_sof_a && (drop_ab || corrupt_ab);
-  wire fault_ba = phy_tx_valid_b && phy_tx_sof_b && (drop_ba || corrupt_ba);
-  wire stalled = (phy_tx_valid_a && stall_a) || (phy_tx_valid_b && stall_b);
-
-  assign faulty_cycle = failing && (fault_ab || fault_ba || stalled);
 
   // Link ends
   wire [511:0] rx_data_a;
