@@ -10,8 +10,10 @@ flits with any header, good or corrupted, and the pair harness holds two
 any flit in either direction. The quiet harness holds the same pair, lets the
 channel fail only for a short period after the link comes up and then keeps it
 quiet. It replaces the CRC and ECC units and the SRAM macros with small models
-(see below), so that the proof reaches the delivery bound. The other harnesses
-use every RTL unit as it is.
+(see below), so that the proof reaches the delivery bound. The deep harness
+holds the same pair with the same models, lets the channel fail from reset for
+as long as the solver chooses and lets both packers offer flits. The other
+harnesses use every RTL unit as it is.
 
 Every property is also written as concurrent SVA and runs in every simulation
 of ``make test``. ``dv/checkers/tlr_props_sva.sv`` is bound to ``tlr_top`` and
@@ -21,14 +23,21 @@ are visible.
 Running the proofs
 ------------------
 
-You run every task with ``make formal``, which calls ``scripts/formal.sh``. The
-script runs the tasks in parallel, as many at a time as ``nproc`` reports (set
-``FORMAL_JOBS`` to change this), prints a line as each task starts and ends, and
-then prints the proof table. It exits non-zero when any task fails, times out,
-ends undecided or cannot run. Each ``.sby`` file holds the depth and the time
-limit (900 s) of its tasks. Results go to ``build/formal``, one folder per
-task, with the counterexample trace of a failing task in its ``engine_0``
-folder.
+You run the CI tasks with ``make formal``, which calls ``scripts/formal.sh``.
+The script runs the tasks in parallel, as many at a time as ``nproc`` reports
+(set ``FORMAL_JOBS`` to change this), prints a line as each task starts and
+ends, and then prints the proof table. It exits non-zero when any task fails,
+times out, ends undecided or cannot run. Each ``.sby`` file holds the depth and
+the time limit of its tasks (900 s for the CI tasks). Results go to
+``build/formal``, one folder per task, with the counterexample trace of a
+failing task in its ``engine_0`` folder.
+
+Tasks that take longer than about ten minutes on one core are kept out of CI.
+You run them with ``make formal-deep``, which calls the same script with
+``FORMAL_SET=deep`` and writes to ``build/formal-deep``. The deep tasks have
+time limits of 3,600 s (``deep_bmc``) and 1,800 s (the two reach tasks), and the
+same rule applies, so a task that reaches its limit fails. The script rejects an
+unknown ``FORMAL_SET``.
 
 A reach task asserts the negation of a witness and passes only when the solver
 finds a trace that breaks it. It shows that the bounded task beside it reaches
@@ -46,8 +55,8 @@ Properties
      - SVA twin
    * - P1. The far end delivers the near end's accepted flits exactly once and
        in order, unless an end is fatal.
-     - pair
-     - bounded, depth 36
+     - pair, and deep
+     - bounded, depth 36, and bounded, depth 60
      - ``a_p1_order``
    * - P2. Nothing leaves on ``m_rx`` before its CRC and sequence checks pass.
      - receive
@@ -71,6 +80,12 @@ Properties
      - quiet
      - bounded, depth 85, after at most 12 failing cycles
      - ``a_p6_delivery``
+   * - P7. Once the channel is quiet, after a failing period of any length, the
+       oldest flit owed to each end is delivered within 80 cycles, or an end is
+       fatal.
+     - deep
+     - not proven (bounded at depth 60, short of the bound)
+     - none
 
 P1 checks a tag that each accepted flit carries in byte 4, so a lost,
 duplicated or reordered flit shows as a wrong tag or sequence number at the far
@@ -131,6 +146,57 @@ the quiet period, reaches B's ``m_rx`` 44 cycles after it was accepted. A
 run with a bound of 44 passed every step up to 78 and was then stopped, so no
 wait longer than 44 cycles ends within that depth.
 
+P7 states deadlock freedom as a response that holds however long the channel
+failed. In the deep harness the channel can drop or corrupt any flit in either
+direction, the PHY can stall either end and ``phy_retrain_done`` can come late,
+from the first cycle after reset. Faults can therefore hit the first init
+exchange. The channel turns quiet for good in a cycle that the solver chooses,
+so the failing period can be long enough for four lost requests, a retrain and
+a failed non-fresh init exchange. Both packers offer flits tagged as in the
+pair harness, and the P1 checks of the pair harness run at both ends.
+
+For each direction a counter holds the number of quiet cycles for which the
+oldest flit owed has waited. It starts at the latest of the first quiet cycle,
+the flit's acceptance and the delivery of the flit ahead of it, and it clears
+when the flit is delivered. P7 asserts that the counter stays below 80 while
+neither end is fatal. P1 checks every delivery for its number and tag, so the
+count of deliveries names the oldest flit owed.
+
+The bound of 80 was set by counting cycles, not found by a solver. The longest
+recovery that a quiet channel can still have to finish starts with the fourth
+request of a retry lost just before the channel turns quiet. The end waits
+``RETRY_TIMEOUT`` (16 cycles), retrains, and exchanges three init flits with
+its peer, which then sends a retry acknowledge and the replayed flit. That
+takes about 61 cycles, plus up to four at each flit boundary. Neither the bound
+nor its margin has been checked, because no proof below reaches it.
+
+``deep_bmc`` checks P1 at both ends and P7 on every trace of 60 cycles from
+reset. No wait can reach 80 cycles within that depth, so the task is a bounded
+proof of P1 alone. It extends the 36 cycles of ``pair_bmc`` to 60, with both
+packers and faults in every cycle, under the CRC, ECC and SRAM models of the
+quiet harness. The solver time grows quickly with depth. A run to depth 150
+had passed step 57 after 863 s, with each further step taking about 160 s and
+growing.
+
+With ``WINDOW = 4`` and no faults, B's first delivery comes at step 31 and
+later ones about every 4.5 cycles. The earliest delivery after the 4-bit
+sequence numbers wrap is therefore at step 111, and two full wraps (32 flits)
+need about 175 cycles. ``deep_bmc`` covers no wrap. Two reach tasks show that
+the deep harness reaches a wrap. They hold off faults until B has delivered a
+set number of flits, so every trace that they find is also a trace of
+``deep_bmc``.
+
+- ``deep_wrap`` allows no faults and finds B delivering A's 17th flit, the
+  second flit numbered 0, at step 111. The task reports the witness at step
+  112.
+- ``deep_retry`` allows faults once B has delivered 16 flits. It finds A's
+  17th flit corrupted at step 105, B's retry request for it decoded at A 12
+  cycles later, A's replay and B's delivery of the flit at step 129. The task
+  reports the witness at step 130.
+
+The task ``pdr`` of ``tlr_fv_deep.sby`` is the second attempt at an unbounded
+proof of P7 (see What is not proven). It is not part of any task set.
+
 Environment and abstractions
 ----------------------------
 
@@ -178,6 +244,14 @@ These are the assumptions and abstractions under which the proofs hold.
   flits of a window, and its low 40 bits. It asserts that the other three beats
   of every flit and every check bit are written as zero, and that no access
   falls outside the 16 words.
+- The deep harness has the quiet harness's channel, reset, APB programming,
+  models and zero start values. Faults, stalls and a delayed
+  ``phy_retrain_done`` are allowed from reset until the cycle in which the
+  solver turns the channel quiet. After it ``phy_retrain_done`` answers a
+  retrain request in the same cycle. Both packers offer flits that carry their
+  acceptance count in byte 4, as in the pair harness. The reach tasks allow
+  faults only after B has delivered 16 flits (``deep_retry``) or never
+  (``deep_wrap``).
 
 Results
 -------
@@ -267,6 +341,70 @@ Layout runs shared the machine during both runs, so the times are longer than
 on an idle machine and vary from run to run. The time limit of 900 s left
 ``quiet_bmc`` at least 390 s to spare in both.
 
+The deep tasks below were measured with ``make formal-deep FORMAL_JOBS=1`` on
+the present RTL, which took 1,506 s in all. The 8-core machine had a load of 11
+to 14 from other work during the run, so processor time is given beside wall
+time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Depth
+     - Result
+     - Wall time, 1 job (s)
+     - Processor time (s)
+   * - ``deep_bmc``
+     - bounded
+     - 60
+     - PASS
+     - 1,136
+     - 815
+   * - ``deep_retry``
+     - reach
+     - 134
+     - REACHED (step 130)
+     - 296
+     - 216
+   * - ``deep_wrap``
+     - reach
+     - 116
+     - REACHED (step 112)
+     - 74
+     - 71
+
+The two unbounded attempts at P7 were run by hand with ``sby -f`` on
+``tlr_fv_deep.sby``, one job each, beside other runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Attempt
+     - Properties
+     - Engine
+     - Result
+   * - 1
+     - P1 and P7 at both ends, tagged payloads (the assertions of
+       ``deep_bmc``)
+     - ``abc scorr; dc2; pdr``
+     - Stopped after 26 minutes. The 13 assertions of the SRAM models and of
+       the injection check were proved. The four P1 and P7 assertions were
+       undecided, last timing out in frames 14 and 22 (P1) and 52 and 49
+       (P7).
+   * - 2
+     - P7 at both ends, zero payloads, P1 left out (task ``pdr``)
+     - ``abc scorr; dc2; pdr``
+     - Stopped after 34 minutes. The 13 model and injection assertions were
+       proved. Both P7 assertions were undecided, stuck at frames 36 and 37
+       for the last 26 minutes.
+
+P1 by induction
+~~~~~~~~~~~~~~~
+
+This place is kept for the task set that proves P1 by induction on
+``tlr_fv_mark.sby``.
+
 Checking the SVA twins
 ----------------------
 
@@ -350,6 +488,18 @@ exchange and the first flits in each direction, with faults at any point. The
 reach tasks find a flit delivered at each end at step 33 and a delivery after a
 retry that succeeded at step 32. A run to 48 cycles had reached only step 39
 after seven minutes, so the depth stays at 36.
+
+With the CRC, ECC and SRAM models of the quiet harness and both packers
+offering, ``deep_bmc`` carries P1 to 60 cycles. That is still short of the
+first wrap of the sequence numbers, whose earliest delivery is at step 111.
+P1 across one wrap, and across a retry after it, is shown only by the witness
+traces of ``deep_wrap`` and ``deep_retry``, not proven. P1 across two full
+wraps (about 175 cycles) is not covered by any proof.
+
+P7 is not proven. Both attempts with ``abc pdr`` ended undecided (see
+Results), and ``deep_bmc`` cannot reach the bound of 80 cycles. The cases
+listed above for P6 therefore stay open, and the bound of 80 is a count of
+cycles that no solver has checked.
 
 Induction with ``abc pdr`` did not converge for the pair in a run of about 20
 minutes, nor for P2 and P5 in runs of about 10 minutes, which is why those

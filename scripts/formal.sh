@@ -32,8 +32,8 @@ case "$set_name" in
     ;;
   deep)
     tasks=(
-      "deep_bmc     tlr_fv_deep.sby  bounded    P1 both ways, P7 oldest owed flit delivered or fatal, any failing period"
-      "deep_retry   tlr_fv_deep.sby  reach      P7 request after the numbers wrap, replayed and delivered"
+      "deep_bmc     tlr_fv_deep.sby  bounded    P1 both ways with both packers and faults from reset, P7 (bound not reached)"
+      "deep_retry   tlr_fv_deep.sby  reach      P1 request after the numbers wrap, replayed and delivered"
       "deep_wrap    tlr_fv_deep.sby  reach      P1 delivery after the numbers wrap"
     )
     ;;

@@ -8,6 +8,7 @@ retry
 bmc: mode bmc
 bmc: depth 60
 bmc: timeout 3600
+# No task set runs pdr, because it ends undecided on P7
 pdr: mode prove
 pdr: timeout 3600
 wrap: mode bmc
