@@ -37,7 +37,7 @@ case "$set_name" in
       "deep_wrap    tlr_fv_deep.sby  reach      P1 delivery after the numbers wrap"
     )
     ;;
-  # P1 by induction on tlr_fv_mark.sby: its set goes here
+  # Place for the set that proves P1 by induction on tlr_fv_mark.sby
   *)
     echo "formal: FAIL, unknown task set $set_name"
     exit 1
