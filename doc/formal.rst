@@ -2,7 +2,7 @@ Formal proofs
 =============
 
 SymbiYosys proves the retry properties of Turangi-LLR on the reduced build
-(``SEQ_W = 4``, ``WINDOW = 4``). Five harnesses in ``dv/formal`` drive the RTL.
+(``SEQ_W = 4``, ``WINDOW = 4``). Six harnesses in ``dv/formal`` drive the RTL.
 The receive harness holds ``tlr_rx`` alone, the buffer harness holds
 ``tlr_rbuf`` alone, the end harness holds one ``tlr_top`` whose peer sends
 flits with any header, good or corrupted, and the pair harness holds two
@@ -15,8 +15,8 @@ holds the same pair with the same models, lets the channel fail from reset for
 as long as the solver chooses and lets both packers offer flits. The other
 harnesses use every RTL unit as it is.
 
-Every property is also written as concurrent SVA and runs in every simulation
-of ``make test``. ``dv/checkers/tlr_props_sva.sv`` is bound to ``tlr_top`` and
+Every property except P7 is also written as concurrent SVA and runs in every
+simulation of ``make test``. ``dv/checkers/tlr_props_sva.sv`` is bound to ``tlr_top`` and
 ``dv/checkers/tlr_pair_props_sva.sv`` is bound to the testbench, where both ends
 are visible.
 
