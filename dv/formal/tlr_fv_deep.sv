@@ -6,6 +6,9 @@ module tlr_fv_deep #(
     // flits, which shortens their search and keeps every trace they find
     // a trace of the proof tasks
     parameter FAULTS_FROM = 0,
+    // Turn the channel quiet by this cycle at the latest, where 0 leaves the
+    // failing period open
+    parameter FAULT_CYCLES = 0,
     // Set to 0 to send zero payloads, for a task that leaves out P1
     parameter TAGGED = 1
 ) (
@@ -38,11 +41,13 @@ module tlr_fv_deep #(
   localparam [31:0] RETRY_TIMEOUT = 32'd16;
   localparam [31:0] INIT_TIMEOUT = 32'd48;
 
-  // Reset in the first cycle only
+  // Reset in the first cycle only, and count cycles
   reg rst_n = 1'b0;
+  reg [7:0] cycle_reg = 8'd0;
 
   always @(posedge clk) begin
     rst_n <= 1'b1;
+    if (cycle_reg != 8'hFF) cycle_reg <= cycle_reg + 8'd1;
   end
 
   // Let the channel fail from reset for as long as the solver likes, then
@@ -51,7 +56,8 @@ module tlr_fv_deep #(
   reg quiet_reg;
   reg [7:0] delivered_b_reg;
 
-  wire quiet = rst_n && (quiet_reg || quiet_now);
+  wire ended = FAULT_CYCLES != 0 && cycle_reg >= FAULT_CYCLES;
+  wire quiet = rst_n && (quiet_reg || quiet_now || ended);
   wire failing = !quiet && delivered_b_reg >= FAULTS_FROM;
 
   always @(posedge clk) begin
