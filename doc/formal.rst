@@ -342,9 +342,10 @@ on an idle machine and vary from run to run. The time limit of 900 s left
 ``quiet_bmc`` at least 390 s to spare in both.
 
 The deep tasks below were measured with ``make formal-deep FORMAL_JOBS=1`` on
-the present RTL, which took 1,506 s in all. The 8-core machine had a load of 11
-to 14 from other work during the run, so processor time is given beside wall
-time.
+the present RTL, which took 1,014 s in all. Other work shared the 8-core
+machine, including ``deep_early`` run beside it with ``sby -f``, so processor
+time is given beside wall time. An earlier run of the same tasks under a heavier
+load took 1,506 s, with 1,136 s for ``deep_bmc``.
 
 .. list-table::
    :header-rows: 1
@@ -359,20 +360,20 @@ time.
      - bounded
      - 60
      - PASS
-     - 1,136
-     - 815
+     - 732
+     - 720
    * - ``deep_retry``
      - reach
      - 134
      - REACHED (step 130)
-     - 296
-     - 216
+     - 211
+     - 205
    * - ``deep_wrap``
      - reach
      - 116
      - REACHED (step 112)
-     - 74
      - 71
+     - 69
 
 The two unbounded attempts at P7 were run by hand with ``sby -f`` on
 ``tlr_fv_deep.sby``, one job each, beside other runs.
