@@ -84,7 +84,8 @@ Properties
        oldest flit owed to each end is delivered within 80 cycles, or an end is
        fatal.
      - deep
-     - not proven (bounded at depth 60, short of the bound)
+     - not proven (``deep_bmc`` at depth 60 is short of the bound, and
+       ``deep_early`` did not finish)
      - none
 
 P1 checks a tag that each accepted flit carries in byte 4, so a lost,
@@ -162,13 +163,12 @@ when the flit is delivered. P7 asserts that the counter stays below 80 while
 neither end is fatal. P1 checks every delivery for its number and tag, so the
 count of deliveries names the oldest flit owed.
 
-The bound of 80 was set by counting cycles, not found by a solver. The longest
+The bound of 80 was set by counting cycles. The longest
 recovery that a quiet channel can still have to finish starts with the fourth
 request of a retry lost just before the channel turns quiet. The end waits
 ``RETRY_TIMEOUT`` (16 cycles), retrains, and exchanges three init flits with
 its peer, which then sends a retry acknowledge and the replayed flit. That
-takes about 61 cycles, plus up to four at each flit boundary. Neither the bound
-nor its margin has been checked, because no proof below reaches it.
+takes about 61 cycles, plus up to four at each flit boundary.
 
 ``deep_bmc`` checks P1 at both ends and P7 on every trace of 60 cycles from
 reset. No wait can reach 80 cycles within that depth, so the task is a bounded
@@ -177,6 +177,17 @@ packers and faults in every cycle, under the CRC, ECC and SRAM models of the
 quiet harness. The solver time grows quickly with depth. A run to depth 150
 had passed step 57 after 863 s, with each further step taking about 160 s and
 growing.
+
+``deep_early`` (task ``early`` of ``tlr_fv_deep.sby``) is the only check of P7
+that reaches the bound. It turns the
+channel quiet by cycle 24 at the latest (parameter ``FAULT_CYCLES``), so faults
+can hit the first init exchange and the first flits after it, and both packers
+offer. At depth 104 every wait that starts by cycle 24 would be followed for
+its whole 80 cycles. The task did not finish. A run with ``sby -f`` and one job
+was stopped after 2,241 s, when every step up to 95 had passed and each further
+step took more than three minutes. Within that run, waits that start by cycle
+15 were followed for their whole 80 cycles and none reached the bound. The
+task is in no task set.
 
 With ``WINDOW = 4`` and no faults, B's first delivery comes at step 31 and
 later ones about every 4.5 cycles. The earliest delivery after the 4-bit
@@ -195,7 +206,7 @@ set number of flits, so every trace that they find is also a trace of
   reports the witness at step 130.
 
 The task ``pdr`` of ``tlr_fv_deep.sby`` is the second attempt at an unbounded
-proof of P7 (see What is not proven). It is not part of any task set.
+proof of P7 (see Results). It is not part of any task set.
 
 Environment and abstractions
 ----------------------------
@@ -343,7 +354,7 @@ on an idle machine and vary from run to run. The time limit of 900 s left
 
 The deep tasks below were measured with ``make formal-deep FORMAL_JOBS=1`` on
 the present RTL, which took 1,014 s in all. Other work shared the 8-core
-machine, including ``deep_early`` run beside it with ``sby -f``, so processor
+machine, including the ``deep_early`` run beside it, so processor
 time is given beside wall time. An earlier run of the same tasks under a heavier
 load took 1,506 s, with 1,136 s for ``deep_bmc``.
 
@@ -498,9 +509,10 @@ traces of ``deep_wrap`` and ``deep_retry``, not proven. P1 across two full
 wraps (about 175 cycles) is not covered by any proof.
 
 P7 is not proven. Both attempts with ``abc pdr`` ended undecided (see
-Results), and ``deep_bmc`` cannot reach the bound of 80 cycles. The cases
-listed above for P6 therefore stay open, and the bound of 80 is a count of
-cycles that no solver has checked.
+Results), ``deep_bmc`` cannot reach the bound of 80 cycles, and ``deep_early``
+was stopped at step 95. The cases listed above for P6 therefore stay open. The
+bound of 80 has been checked only for waits that start by cycle 15, with faults
+in the first cycles, and its margin is unknown.
 
 Induction with ``abc pdr`` did not converge for the pair in a run of about 20
 minutes, nor for P2 and P5 in runs of about 10 minutes, which is why those
