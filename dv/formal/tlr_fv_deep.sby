@@ -12,7 +12,7 @@ bmc: timeout 3600
 early: mode bmc
 early: depth 104
 early: timeout 3600
-# No task set runs early or pdr, because neither finishes within its limit
+# No task set runs early or pdr, because neither has finished in a run
 pdr: mode prove
 pdr: timeout 3600
 wrap: mode bmc
