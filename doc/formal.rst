@@ -163,9 +163,9 @@ when the flit is delivered. P7 asserts that the counter stays below 80 while
 neither end is fatal. P1 checks every delivery for its number and tag, so the
 count of deliveries names the oldest flit owed.
 
-The bound of 80 was set by counting cycles. The longest
-recovery that a quiet channel can still have to finish starts with the fourth
-request of a retry lost just before the channel turns quiet. The end waits
+The bound of 80 was set by counting cycles. The longest recovery that a quiet
+channel can still have to finish starts with the fourth request of a retry lost
+just before the channel turns quiet. The end waits
 ``RETRY_TIMEOUT`` (16 cycles), retrains, and exchanges three init flits with
 its peer, which then sends a retry acknowledge and the replayed flit. That
 takes about 61 cycles, plus up to four at each flit boundary.
@@ -178,11 +178,10 @@ quiet harness. The solver time grows quickly with depth. A run to depth 150
 had passed step 57 after 863 s, with each further step taking about 160 s and
 growing.
 
-``deep_early`` (task ``early`` of ``tlr_fv_deep.sby``) is the only check of P7
-that reaches the bound. It turns the
-channel quiet by cycle 24 at the latest (parameter ``FAULT_CYCLES``), so faults
-can hit the first init exchange and the first flits after it, and both packers
-offer. At depth 104 every wait that starts by cycle 24 would be followed for
+``deep_early`` (task ``early`` of ``tlr_fv_deep.sby``) is the only task deep
+enough to reach the P7 bound. It turns the channel quiet by cycle 24 at the
+latest (parameter ``FAULT_CYCLES``), so faults can hit the first init exchange
+and the first flits after it, and both packers offer. At depth 104 every wait that starts by cycle 24 would be followed for
 its whole 80 cycles. The task did not finish. A run with ``sby -f`` and one job
 was stopped after 2,241 s, when every step up to 95 had passed and each further
 step took more than three minutes. Within that run, waits that start by cycle
