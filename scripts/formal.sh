@@ -17,6 +17,7 @@ set_name=${FORMAL_SET:-ci}
 case "$set_name" in
   ci)
     tasks=(
+      "mark_reach   tlr_fv_mark.sby  reach      P1 marked flit delivered after a wrap and a replay"
       "quiet_bmc    tlr_fv_quiet.sby bounded    P6 delivery within 48 cycles of a quiet channel"
       "quiet_reach  tlr_fv_quiet.sby reach      P6 flit accepted while failing, delivered from a replay"
       "rbuf_prove   tlr_fv_rbuf.sby  induction  P3 acknowledge covers the freed entries"
@@ -28,6 +29,7 @@ case "$set_name" in
       "pair_bmc     tlr_fv_pair.sby  bounded    P1 exactly once in order, P3 acknowledged only if delivered"
       "pair_reach   tlr_fv_pair.sby  reach      P1 deliveries at both ends"
       "pair_recovery tlr_fv_pair.sby reach      P1 delivery after a retry that succeeded"
+      "mark_prove   tlr_fv_mark.sby  induction  P1 exactly once and in order, with no depth bound"
     )
     ;;
   deep)
@@ -37,14 +39,13 @@ case "$set_name" in
       "deep_wrap    tlr_fv_deep.sby  reach      P1 delivery after the numbers wrap"
     )
     ;;
-  # Place for the set that proves P1 by induction on tlr_fv_mark.sby
   *)
     echo "formal: FAIL, unknown task set $set_name"
     exit 1
     ;;
 esac
 
-for tool in sby yosys yosys-abc yices-smt2; do
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
   if ! command -v "$tool" > /dev/null; then
     echo "formal: FAIL, $tool is not on PATH"
     exit 1
