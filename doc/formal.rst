@@ -2,7 +2,7 @@ Formal proofs
 =============
 
 SymbiYosys proves the retry properties of Turangi-LLR on the reduced build
-(``SEQ_W = 4``, ``WINDOW = 4``). Six harnesses in ``dv/formal`` drive the RTL.
+(``SEQ_W = 4``, ``WINDOW = 4``). Seven harnesses in ``dv/formal`` drive the RTL.
 The receive harness holds ``tlr_rx`` alone, the buffer harness holds
 ``tlr_rbuf`` alone, the end harness holds one ``tlr_top`` whose peer sends
 flits with any header, good or corrupted, and the pair harness holds two
@@ -12,8 +12,9 @@ channel fail only for a short period after the link comes up and then keeps it
 quiet. It replaces the CRC and ECC units and the SRAM macros with small models
 (see below), so that the proof reaches the delivery bound. The deep harness
 holds the same pair with the same models, lets the channel fail from reset for
-as long as the solver chooses and lets both packers offer flits. The other
-harnesses use every RTL unit as it is.
+as long as the solver chooses and lets both packers offer flits. The
+marked-flit harness holds the same pair with the same models and proves P1
+without a depth bound. The other harnesses use every RTL unit as it is.
 
 Every property except P7 is also written as concurrent SVA and runs in every
 simulation of ``make test``. ``dv/checkers/tlr_props_sva.sv`` is bound to ``tlr_top`` and
@@ -55,8 +56,9 @@ Properties
      - SVA twin
    * - P1. The far end delivers the near end's accepted flits exactly once and
        in order, unless an end is fatal.
-     - pair, and deep
-     - bounded, depth 36, and bounded, depth 60
+     - marked-flit, pair, and deep
+     - induction (A to B), bounded at depth 36 (pair), bounded at depth 60
+       (deep)
      - ``a_p1_order``
    * - P2. Nothing leaves on ``m_rx`` before its CRC and sequence checks pass.
      - receive
@@ -413,8 +415,41 @@ The two unbounded attempts at P7 were run by hand with ``sby -f`` on
 P1 by induction
 ~~~~~~~~~~~~~~~
 
-This place is kept for the task set that proves P1 by induction on
-``tlr_fv_mark.sby``.
+The marked-flit harness proves P1 without a depth bound. It holds the pair
+harness's ends, channel, reset and APB set-up with the quiet harness's CRC, ECC
+and SRAM models, both packers offering and every fault allowed from reset.
+
+The free input ``mark_now`` marks one of A's flits by bit 32 when its first
+beat is accepted. Unless an end is fatal, B's ``m_rx`` must deliver the mark
+once, right after the flits then owed to B, and no flit that is not owed. The
+mark can fall on any flit, so every flit arrives once and in order.
+
+The task ``mark_prove`` closes by k-induction at depth 4 with the assertions named
+``i_*``, which count the owed flits and follow the mark. Each copy of one of
+A's protocol flits has a number from 6 below B's expected number to 1 below A's
+write pointer, at most 5 behind earlier copies, and bit 32 only if it is the
+mark. B's acknowledges in flight stay in order and behind its expected number.
+
+Under assumptions of its own (A always offers, B idle, only drops, and the
+mark placed after 16 flits have been numbered), ``mark_reach`` finds the mark
+dropped, reported lost, replayed and delivered at step 124, after the numbers
+have wrapped.
+
+The proof covers the direction from A to B. The other direction holds because
+both ends are the same RTL and the harness is symmetric, but it was not run.
+The proof needs the bitwuzla solver, because yices did not finish its queries
+within five minutes. Depth 3 fails on the APB-programmed timeout register, so
+depth 4 is the smallest at which the invariants close. Two runs of
+``abc pdr`` without the ``i_*`` assertions were stopped undecided at 600 s.
+
+Three faults in ``tlr_rx`` were applied to a copy of the RTL, as deliberate
+test bugs, to check that the proof can fail. An expected number that sticks at
+15 instead of wrapping fails the induction at ``i_owed`` (45 s), and a BMC run
+with the mark forced onto number 15 then fails ``p1_mark_once`` at step 128. An
+in-order check that also accepts one number ahead fails at ``i_frame_order``.
+A duplicate check that compares numbers without the modulo still passes,
+because after a wrap it only turns duplicates into retry requests, which P1
+allows.
 
 Checking the SVA twins
 ----------------------

@@ -1,19 +1,37 @@
 # Routed timing per corner
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
 
-# Read the extracted parasitics
-set spef $::env(RESULTS_DIR)/6_final.spef
-if { ![file exists $spef] } {
-  puts "corners: FAIL, no parasitics at $spef"
-  exit 1
+# Time the global-routed layout when TIMING_STAGE is grt, for a run whose
+# detailed routing did not finish. Its parasitics are estimated from the
+# global routes, so the figures are not sign-off figures.
+set stage final
+if { [info exists ::env(TIMING_STAGE)] } {
+  set stage $::env(TIMING_STAGE)
 }
-read_spef $spef
+if { $stage eq "grt" } {
+  load_design 5_1_grt.odb 5_1_grt.sdc
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -global_routing
+  set summary_name 7_corners_grt.txt
+  set paths_stem 7_paths_grt
+} else {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+
+  # Read the extracted parasitics
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if { ![file exists $spef] } {
+    puts "corners: FAIL, no parasitics at $spef"
+    exit 1
+  }
+  read_spef $spef
+  set summary_name 7_corners.txt
+  set paths_stem 7_paths
+}
 
 # Report setup and hold on each corner alone
-set summary [open $::env(REPORTS_DIR)/7_corners.txt w]
+set summary [open $::env(REPORTS_DIR)/$summary_name w]
 foreach corner $::env(CORNERS) {
   set scene [get_scenes $corner]
   set setup_ws [sta::format_time [sta::worst_slack_scene $scene max] 1]
@@ -26,7 +44,7 @@ foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     report_checks -scenes $corner -path_delay $delay -group_path_count 5 \
       -fields {slew cap fanout} -format full_clock_expanded -digits 1 \
-      > $::env(REPORTS_DIR)/7_paths_${corner}_${delay}.rpt
+      > $::env(REPORTS_DIR)/${paths_stem}_${corner}_${delay}.rpt
   }
 }
 
