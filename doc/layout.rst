@@ -72,6 +72,15 @@ grouped by that prefix. A path that leaves a unit and comes back to it is not
 counted. The summary gives each such path as its slack, startpoint and
 endpoint, and the table script fails when one of the four is missing.
 
+When the detailed routing of a design does not finish, you can still time its
+global-routed layout at both corners with the same script. Run the flow's
+``run`` target in the design's work folder with ``TIMING_STAGE=grt`` and
+``RUN_SCRIPT`` set to ``syn/sta_corners.tcl``. The script then reads
+``5_1_grt.odb`` and estimates the parasitics from the global routes, and writes
+``7_corners_grt.txt`` and ``7_paths_grt_<corner>_<max|min>.rpt``. Every net
+counts as unrouted in that summary, and its slacks are estimates, not
+sign-off figures. ``make pnr`` never takes this summary for a pass.
+
 Clock and port budget
 ---------------------
 

@@ -667,61 +667,61 @@ direction.
      - 1, 0, 1
      - random, gaps up to 11
      - 21,000
-     - 165 (45)
+     - 164 (52)
    * - 1003
      - 80, 3
      - 2, 0, 1
      - pattern, gaps up to 10
      - 24,000
-     - 117 (56)
+     - 117 (66)
    * - 1004
      - 72, 53
      - 1, 2, 1
      - burst, gaps up to 14
      - 20,000
-     - 161 (27)
+     - 161 (42)
    * - 1005
      - 64, 64
      - 1, 2, 0
      - pattern, always offering
      - 22,000
-     - 160 (32)
+     - 160 (39)
    * - 1006
      - 53, 91
      - 0, 2, 1
      - pattern, gaps up to 9
      - 20,000
-     - 176 (39)
+     - 176 (53)
    * - 1007
      - 27, 73
      - 1, 0, 1
      - none, always offering
      - 24,000
-     - 130 (23)
+     - 130 (31)
    * - 1008
      - 64, 64
      - 2, 1, 4
      - none, gaps up to 5
      - 22,000
-     - 158 (10)
+     - 158 (11)
    * - 1009
      - 61, 58
      - 1, 1, 1
      - burst, gaps up to 10
      - 24,000
-     - 150 (36)
+     - 150 (40)
    * - 1010
      - 20, 92
      - 2, 0, 1
      - burst, always offering
      - 24,000
-     - 145 (53)
+     - 145 (61)
    * - 1011
      - 64, 64
      - 2, 2, 0
      - pattern, gaps up to 5
      - 20,000
-     - 156 (26)
+     - 156 (21)
    * - 1012
      - 6, 24
      - 2, 2, 3
@@ -733,49 +733,49 @@ direction.
      - 2, 2, 4
      - none, gaps up to 3
      - 23,000
-     - 206 (50)
+     - 206 (52)
    * - 1014
      - 64, 64
      - 2, 2, 1
      - pattern, always offering
      - 21,000
-     - 156 (51)
+     - 156 (45)
    * - 1015
      - 86, 44
      - 1, 0, 2
      - random, always offering
      - 20,000
-     - 166 (39)
+     - 165 (38)
    * - 1016
      - 72, 68
      - 2, 2, 3
      - none, gaps up to 2
      - 24,000
-     - 170 (46)
+     - 170 (32)
    * - 1017
      - 64, 64
      - 0, 1, 0
      - random, gaps up to 4
      - 20,000
-     - 162 (24)
+     - 163 (26)
    * - 1018
      - 54, 45
      - 1, 1, 4
      - none, gaps up to 6
      - 20,000
-     - 130 (49)
+     - 130 (47)
    * - 1019
      - 41, 37
      - 1, 1, 2
      - burst, gaps up to 10
      - 23,000
-     - 112 (49)
+     - 112 (45)
    * - 1020
      - 64, 64
      - 1, 2, 4
      - none, gaps up to 16
      - 22,000
-     - 158 (33)
+     - 158 (30)
 
 The recovery figures of seeds with a channel longer than 64 cycles are above
 168 cycles, as two channel delays plus 40 cycles allow, and are not checked
@@ -789,8 +789,7 @@ Cover points are SVA ``cover property`` statements in the bound checkers, so
 each counts once per instance that reaches it. ``make coverage`` adds the hits
 of both ends and both benches, fails on any point that was not hit, and fails
 on a point declared in a checker that left no record. The hits below are those
-of the ``make coverage`` run of ``.ci/run`` on this repository, apart from the
-five points of the single-cycle corner tests (see Results).
+of the ``make coverage`` run of ``.ci/run`` on this repository.
 
 .. list-table::
    :header-rows: 1
@@ -834,7 +833,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_req_window_full_stalled``
      - ``tlr_tx_sva``
      - A retry request chosen while the window is full and ``s_tx`` holds a beat that is not taken
-     - 34
+     - 35
      - ``cov_request_full_window``
    * - ``c_crc_injected_new``
      - ``tlr_tx_sva``
@@ -844,32 +843,32 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_crc_injected_replay``
      - ``tlr_tx_sva``
      - CRC injection applied to a replayed flit
-     - 1
+     - 15
      - ``cov_inject_crc_replay``
    * - ``c_poison_sent``
      - ``tlr_tx_sva``
      - A flit with an uncorrectable word sent
-     - 7
+     - 8
      - ``cov_counter_saturation``, ``csr_ecc_double``, ``csr_irq`` and 2 more
    * - ``c_tx_stray_beat``
      - ``tlr_tx_sva``
      - An unmarked ``s_tx`` beat dropped where a first beat is due
-     - 84
+     - 81
      - ``case_reset_one_end``, ``rst_first_cycle``, ``rst_link_reset`` and 3 more
    * - ``c_tx_cut_flit``
      - ``tlr_tx_sva``
      - A flit on ``m_phy_tx`` cut short by a link state change
-     - 220
+     - 267
      - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a`` and 27 more
    * - ``c_tx_drain_new``
      - ``tlr_tx_sva``
      - Beats of a new flit written to the buffer after the link left active
-     - 308
+     - 313
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``err_drop_in_bring_up`` and 2 more
    * - ``c_rx_cut_flit``
      - ``tlr_rx_sva``
      - A start mark inside a received flit (framing error)
-     - 122
+     - 144
      - ``case_link_drop_first_bringup_a``, ``case_link_drop_first_bringup_c``, ``case_link_drop_mid_flit`` and 20 more
    * - ``c_rx_stray_beat``
      - ``tlr_rx_sva``
@@ -924,7 +923,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_replay_hit``
      - ``tlr_lrsm_sva``
      - A failure in the replay after the retry acknowledge (error in a replayed flit)
-     - 197
+     - 211
      - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 10 more
    * - ``c_timeout_reissue``
      - ``tlr_lrsm_sva``
@@ -959,7 +958,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_rewind_at_activate``
      - ``tlr_rrsm_sva``
      - An activation replay from the peer's expected number
-     - 534
+     - 582
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_rewind_target_passed``
      - ``tlr_rrsm_sva``
@@ -979,7 +978,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_init_window_error``
      - ``tlr_rrsm_sva``
      - A peer's expected number outside the window at activation
-     - 1
+     - 7
      - ``cov_init_window``
    * - ``c_window_full``
      - ``tlr_rbuf_sva``
@@ -999,7 +998,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_rewind_in_replay``
      - ``tlr_rbuf_sva``
      - A rewind while a replay runs
-     - 437
+     - 433
      - ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 7 more
    * - ``c_ecc_inject_single``
      - ``tlr_rbuf_sva``
@@ -1014,12 +1013,12 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_ecc_corrected_replay``
      - ``tlr_rbuf_sva``
      - A single-bit upset corrected during a replay
-     - 364
+     - 375
      - ``case_link_drop_bringup_after_link_reset``, ``cov_fatal_clear_meets_event``, ``csr_counters`` and 2 more
    * - ``c_ecc_uncorrectable_replay``
      - ``tlr_rbuf_sva``
      - A double-bit upset read during a replay
-     - 64
+     - 65
      - ``case_link_drop_bringup_after_link_reset``, ``cov_counter_saturation``, ``cov_fatal_clear_meets_event`` and 5 more
    * - ``c_fifo_full``
      - ``tlr_fifo_sva``
@@ -1029,12 +1028,12 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_down_to_init``
      - ``tlr_init_sva``
      - Link state down to init
-     - 495
+     - 563
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_init_to_active``
      - ``tlr_init_sva``
      - Link state init to active
-     - 536
+     - 594
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_init_to_down``
      - ``tlr_init_sva``
@@ -1049,7 +1048,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_init_to_fatal``
      - ``tlr_init_sva``
      - Link state init to fatal
-     - 1
+     - 11
      - ``cov_peer_reset_in_init``
    * - ``c_active_to_init``
      - ``tlr_init_sva``
@@ -1059,7 +1058,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_active_to_down``
      - ``tlr_init_sva``
      - Link state active to down
-     - 185
+     - 217
      - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_b`` and 15 more
    * - ``c_active_to_retrain``
      - ``tlr_init_sva``
@@ -1069,7 +1068,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_active_to_fatal``
      - ``tlr_init_sva``
      - Link state active to fatal
-     - 50
+     - 62
      - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 15 more
    * - ``c_retrain_to_init``
      - ``tlr_init_sva``
@@ -1084,7 +1083,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_fatal_to_down``
      - ``tlr_init_sva``
      - Link state fatal to down (link reset)
-     - 44
+     - 66
      - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 11 more
    * - ``c_fatal_retry_exhausted``
      - ``tlr_init_sva``
@@ -1099,22 +1098,22 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_fatal_ack_range``
      - ``tlr_init_sva``
      - Fatal cause 3
-     - 6
+     - 8
      - ``case_link_reset_stale_init``, ``cov_fatal_clear_ack_range``
    * - ``c_fatal_init_window``
      - ``tlr_init_sva``
      - Fatal cause 4
-     - 1
+     - 3
      - ``cov_init_window``
    * - ``c_fatal_peer_reset``
      - ``tlr_init_sva``
      - Fatal cause 5
-     - 27
+     - 44
      - ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init``, ``case_reset_one_end`` and 10 more
    * - ``c_fatal_ecc``
      - ``tlr_init_sva``
      - Fatal cause 6
-     - 7
+     - 8
      - ``cov_counter_saturation``, ``csr_ecc_double``, ``csr_irq`` and 2 more
    * - ``c_fatal_causes_together``
      - ``tlr_init_sva``
@@ -1184,7 +1183,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_first_clear_meets_event``
      - ``tlr_csr_sva``
      - A ``FIRST_ERR`` clear in the cycle of a counted event
-     - 1
+     - 2
      - ``csr_same_cycle``
    * - ``c_fatal_clear_meets_event``
      - ``tlr_csr_sva``
@@ -1224,7 +1223,7 @@ five points of the single-cycle corner tests (see Results).
    * - ``c_both_bad_with_retry_open``
      - ``tlr_pair_cover``
      - A bad flit at either end while both retries are open
-     - 31
+     - 27
      - ``err_retrain_in_replay``, ``framing_cut``
 
 Code coverage
@@ -1280,7 +1279,7 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` in one run of ``.ci/run``
-on this repository: 118 top-level test runs and six runs of the replay buffer
+on this repository: 124 top-level test runs and six runs of the replay buffer
 bench, with the one exclusion above.
 
 .. list-table::
@@ -1323,32 +1322,25 @@ bench, with the one exclusion above.
      - 16 of 16
      - 100.0%
    * - ``tlr_init``
-     - 110 of 110
+     - 121 of 121
      - 100.0%
-     - 47 of 47
+     - 52 of 52
      - 100.0%
    * - ``tlr_csr``
-     - 145 of 145
+     - 149 of 149
      - 100.0%
-     - 67 of 67
+     - 70 of 70
      - 100.0%
    * - Total
-     - 627 of 627
+     - 642 of 642
      - 100.0%
-     - 300 of 300
+     - 308 of 308
      - 100.0%
 
-All 80 cover points of that run were hit. The five points added with the
+All 85 cover points of that run were hit, including the five of the
 single-cycle corner tests (``c_request_at_activate``,
 ``c_inject_write_at_clear``, ``c_ecc_write_at_clear``, ``c_events_together``
-and ``c_fatal_causes_together``) were not part of it. Their hits in the table
-above come from one run of ``dv/tests/tests_corners.list`` by
-``scripts/run_tests.sh`` on a build with the coverage options of ``make test``,
-merged by ``verilator_coverage`` and counted by ``scripts/coverage_report.py``.
-Eight other tests, run with the same checkers (``csr_counters``,
-``csr_ecc_double``, ``csr_same_cycle``, ``cov_inject_crc_replay``,
-``cov_init_window``, ``rst_link_reset``, ``case_link_reset_stale_init`` and
-``err_request_at_activation`` on seed 184), hit none of the five.
+and ``c_fatal_causes_together``).
 
 Full coverage here means that every block and
 every decision arm ran at least once. It does not mean that every condition
