@@ -268,6 +268,13 @@ These are the assumptions and abstractions under which the proofs hold.
 Results
 -------
 
+The table below is the ``make formal`` step of one run of ``.ci/run`` on this
+repository under ``taskset -c 6,7``, so that ``nproc`` reported two cores and
+the script ran two tasks at a time. It took 771 s in all. Layout runs shared
+the machine's other cores, so the times are longer than on an idle machine
+and vary from run to run. Each ``.sby`` file holds the time limit of its
+tasks: 900 s, and 600 s for ``mark_prove``.
+
 .. list-table::
    :header-rows: 1
 
@@ -275,86 +282,91 @@ Results
      - Kind
      - Depth
      - Result
-     - 8 cores, 8 jobs (s)
-     - 2 cores, 2 jobs (s)
+     - Wall time (s)
+     - Processor time (s)
+   * - ``mark_reach``
+     - reach
+     - 128
+     - REACHED
+     - 402
+     - 399
    * - ``quiet_bmc``
      - bounded
      - 85
      - PASS
-     - 508
-     - 491
+     - 378
+     - 376
    * - ``quiet_reach``
      - reach
      - 85
      - REACHED
-     - 34
-     - 18
+     - 27
+     - 26
    * - ``rbuf_prove``
      - induction
      - unbounded
      - PASS
-     - 5
+     - 2
      - 2
    * - ``end_window``
      - induction
      - unbounded
      - PASS
-     - 135
-     - 73
+     - 251
+     - 240
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 94
-     - 60
+     - 51
+     - 50
    * - ``end_reach``
      - reach
      - 40
      - REACHED
-     - 55
-     - 27
+     - 42
+     - 43
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 80
-     - 32
+     - 41
+     - 40
    * - ``rx_reach``
      - reach
      - 24
      - REACHED
-     - 8
+     - 6
      - 5
    * - ``pair_bmc``
      - bounded
      - 36
      - PASS
-     - 122
-     - 81
+     - 92
+     - 97
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 114
-     - 57
+     - 87
+     - 85
    * - ``pair_recovery``
      - reach
      - 40
      - REACHED
-     - 120
-     - 52 (depth 36)
-
-The eight-core column is the ``make formal`` step of one run of ``.ci/run`` on
-this repository, which took 508 s in all, the time of ``quiet_bmc``, which
-starts first and ends last. The two-core column was measured under
-``taskset -c 0,1`` on the RTL before the init replay got its retry
-acknowledge, when ``pair_recovery`` ran at depth 36, and took 491 s in all.
-Layout runs shared the machine during both runs, so the times are longer than
-on an idle machine and vary from run to run. The time limit of 900 s left
-``quiet_bmc`` at least 390 s to spare in both.
+     - 109
+     - 106
+   * - ``mark_prove``
+     - induction
+     - unbounded
+     - PASS
+     - 47
+     - 48
 
 The deep tasks below were measured with ``make formal-deep FORMAL_JOBS=1`` on
-the present RTL, which took 1,014 s in all. Other work shared the 8-core
+the RTL before the init hold-off, which took 1,014 s in all. The hold-off
+starts only on a link reset, which no harness makes, so it changes nothing
+that these tasks see. They were not run again on this state. Other work shared the 8-core
 machine, including the ``deep_early`` run beside it, so processor
 time is given beside wall time. An earlier run of the same tasks under a heavier
 load took 1,506 s, with 1,136 s for ``deep_bmc``.
@@ -424,8 +436,8 @@ beat is accepted. Unless an end is fatal, B's ``m_rx`` must deliver the mark
 once, right after the flits then owed to B, and no flit that is not owed. The
 mark can fall on any flit, so every flit arrives once and in order.
 
-The task ``mark_prove`` closes by k-induction at depth 4 with the assertions named
-``i_*``, which count the owed flits and follow the mark. Each copy of one of
+The task ``mark_prove`` closes by k-induction at depth 4 with the assertions
+named ``i_*``, which count the owed flits and follow the mark. Each copy of one of
 A's protocol flits has a number from 6 below B's expected number to 1 below A's
 write pointer, at most 5 behind earlier copies, and bit 32 only if it is the
 mark. B's acknowledges in flight stay in order and behind its expected number.
@@ -529,18 +541,16 @@ within the time limit. With the real units and the default ``abc bmc3``
 solver, the first form of the task needed about 30 s for each step beyond
 step 45.
 
-P1 holds for every trace of 36 cycles from reset, which covers the init
-exchange and the first flits in each direction, with faults at any point. The
-reach tasks find a flit delivered at each end at step 33 and a delivery after a
-retry that succeeded at step 32. A run to 48 cycles had reached only step 39
-after seven minutes, so the depth stays at 36.
-
-With the CRC, ECC and SRAM models of the quiet harness and both packers
-offering, ``deep_bmc`` carries P1 to 60 cycles. That is still short of the
-first wrap of the sequence numbers, whose earliest delivery is at step 111.
-P1 across one wrap, and across a retry after it, is shown only by the witness
-traces of ``deep_wrap`` and ``deep_retry``, not proven. P1 across two full
-wraps (about 175 cycles) is not covered by any proof.
+P1 is proven without a depth bound by ``mark_prove`` in the marked-flit
+harness, for flits from A to B, with faults anywhere in the run (see P1 by
+induction). That proof rests on the constant CRC, the pass-through SEC-DED and
+the 16-word SRAM model, on a channel with no delay, and on a link that is never
+reset and gets no injection. With the real CRC and ECC units, P1 holds for
+every trace of 36 cycles from reset (``pair_bmc``), which covers the init
+exchange and the first flits in each direction but wraps no sequence number,
+and ``deep_bmc`` carries it to 60 cycles with both packers offering. The
+witness traces of ``mark_reach``, ``deep_wrap`` and ``deep_retry`` show
+deliveries after a wrap and a retry across one.
 
 P7 is not proven. Both attempts with ``abc pdr`` ended undecided (see
 Results), ``deep_bmc`` cannot reach the bound of 80 cycles, and ``deep_early``

@@ -1,44 +1,0 @@
-[tasks]
-pdr
-bmc
-
-[options]
-timeout 600
-pdr: mode prove
-bmc: mode bmc
-bmc: depth 120
-
-[engines]
-pdr: abc pdr
-bmc: abc scorr; dc2; bmc3 -c
-
-[script]
-read_slang -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_mark.sv
-prep -top tlr_fv_mark
-flatten
-memory_map
-opt_clean
-setundef -zero -init
-opt_dff
-opt_clean
-opt -fast
-
-[files]
-rtl/tlr_defs.vh ../../rtl/tlr_defs.vh
-rtl/tlr_sram_sp.v ../../rtl/tlr_sram_sp.v
-rtl/tlr_fifo.v ../../rtl/tlr_fifo.v
-rtl/tlr_tx.v ../../rtl/tlr_tx.v
-rtl/tlr_rbuf.v ../../rtl/tlr_rbuf.v
-rtl/tlr_rx.v ../../rtl/tlr_rx.v
-rtl/tlr_lrsm.v ../../rtl/tlr_lrsm.v
-rtl/tlr_rrsm.v ../../rtl/tlr_rrsm.v
-rtl/tlr_init.v ../../rtl/tlr_init.v
-rtl/tlr_csr.v ../../rtl/tlr_csr.v
-rtl/tlr_top.v ../../rtl/tlr_top.v
-dv/formal/quiet/tlr_crc32_beat.v quiet/tlr_crc32_beat.v
-dv/formal/quiet/tlr_secded_enc.v quiet/tlr_secded_enc.v
-dv/formal/quiet/tlr_secded_dec.v quiet/tlr_secded_dec.v
-dv/formal/quiet/fakeram7_256x256.v quiet/fakeram7_256x256.v
-dv/formal/quiet/fakeram7_256x32.v quiet/fakeram7_256x32.v
-dv/formal/tlr_fv_channel.sv tlr_fv_channel.sv
-dv/formal/tlr_fv_mark.sv tlr_fv_mark.sv
