@@ -609,8 +609,9 @@ model reported.
 Formal properties
 -----------------
 
-``make formal`` proves the properties below with SymbiYosys at ``SEQ_W = 4``,
-``WINDOW = 4``, and its output gives the result and the proof depth of each.
+``make formal`` and ``make formal-deep`` prove the properties below with
+SymbiYosys at ``SEQ_W = 4``, ``WINDOW = 4``, and their output gives the result
+and the proof depth of each.
 
 .. list-table::
    :header-rows: 1
@@ -631,7 +632,11 @@ Formal properties
        window full and ``s_tx`` stalled
      - ``make formal``
    * - A flit is delivered within a bound once the channel stops failing
-     - ``make formal``
+     - ``make formal``, only after a failing period of at most 12 cycles
+   * - After a failing period of any length, the oldest owed flit is delivered
+       within a bound or an end is fatal
+     - ``make formal-deep``, bounded at 60 cycles, which is short of the bound,
+       so not proven
 
 Random soak
 -----------
