@@ -135,18 +135,20 @@ table with it. It runs outside CI, takes ``BUILD_DIR`` and ``NUM_CORES`` as
 synthesis.
 
 On the RTL of this state, ``make budget`` gives every unit-to-unit net at
-least 257 ps of flat slack after its wire allowances, and every unit segment
-at least 41 ps more than its synthesized delay. The tightest nets lie on the
-path from the reset input through ``rx_retry_req``, ``rewind_pending`` and
-``replay_pop`` into the replay buffer.
+least 211.5 ps of flat slack after its wire allowances, and every unit segment
+at least 33.3 ps more than its synthesized delay (``tlr_lrsm`` from ``rx_bad``
+and ``rx_lost`` to ``lrsm_req``). The tightest nets lie on the path from the
+reset input through ``rx_retry_req``, ``rewind_pending`` and ``replay_pop``
+into the replay buffer.
 
-The wire allowance of 60 ps is an estimate, not a measured figure. The
+The wire allowance of 60 ps is an estimate. The global-routed flat top (see
+Results) has at least 360 ps to spare on every path between units, which
+covers it, but no routed layout has measured it. The
 synthesized top is about 16,400 um\ :sup:`2` with its macros, so its core is
 about 200 um across at 40% utilization. A 100 um route between neighbouring
 units, on the flow's signal wire values of 32 ohm and 0.17 fF per um, has an
 RC delay of about 28 ps, and its 17 fF should cost a small driver roughly as
-much again. The flat layout of ``tlr_top`` is what shows whether the allowance
-holds.
+much again.
 
 The port delays are measured from the clock as it arrives at a register of the
 unit, not from the ideal edge at the ``clk`` port. In ``tlr_top`` the
@@ -175,23 +177,22 @@ from those edges.
 Results
 -------
 
-The figures below are from ``make pnr`` on this repository's RTL. Cells are the
-standard cells placed after routing, with tap cells and the flow's buffers and
-without fillers. Area includes the macros, and utilization is taken over the
-core. Slacks are in picoseconds, from the routed layout with its extracted
-parasitics. The run time adds up the flow's steps and the peak memory is that of
-the largest step, on a shared 8-core machine with two or three threads a design.
-The last column gives the port budget that a run used. A unit marked 30% was
-laid out with the earlier budget of 30% of the period on every port and
-without the hold margin, and has not been laid out again with its per-port
-budget. A unit marked per port used ``syn/unit_budget.tcl`` of this state and
-the 15 ps hold margin, with two threads. The top is laid out with its own
-constraints.
+The figures below are from ``make pnr`` and are printed by its table script.
+Cells are the standard cells placed after routing, with tap cells and the
+flow's buffers and without fillers. Area includes the macros, and utilization
+is taken over the core. Slacks are in picoseconds, from the routed layout with
+its extracted parasitics. The run time adds up the flow's steps and the peak
+memory is that of the largest step, on a shared 8-core machine. The last
+column gives the port budget that a run used. A unit marked 30% was laid out
+with the earlier budget of 30% of the period on every port, without the hold
+margin, and on RTL before the init hold-off, which it shares with this state.
+A unit marked per port used ``syn/unit_budget.tcl`` and the 15 ps hold margin
+on the RTL of this state.
 
-.. list-table:: Routed designs
+.. list-table:: Laid-out designs
    :header-rows: 1
 
-   * - Unit
+   * - Design
      - Cells
      - Area (um\ :sup:`2`)
      - Utilization
@@ -205,31 +206,31 @@ constraints.
      - Peak (GB)
      - Budget
    * - ``tlr_top``
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 69,523 and 4 macros
+     - 16,450
+     - 41%
+     - +86.3
+     - +18.1
+     - +439.1
+     - +15.0
+     - not routed
+     - not routed
+     - 72 to global routing
+     - 24 (stopped)
      - Top
    * - ``tlr_rx``
-     - 32,421
-     - 4,868
+     - 32,280
+     - 4,856
      - 42%
-     - +418
-     - -0.7
-     - +655
-     - +6
+     - +12.3
+     - +10.5
+     - +88.8
+     - +14.9
      - 0
      - 0
-     - 163
-     - 9.8
-     - 30%
+     - 123
+     - 11.5
+     - Per port
    * - ``tlr_rbuf``
      - 21,585 and 4 macros
      - 9,047
@@ -257,94 +258,138 @@ constraints.
      - 5.1
      - 30%
    * - ``tlr_csr``
-     - 3,305
-     - 388
+     - 2,907
+     - 368
      - 42%
-     - +80
-     - +71
-     - +150
-     - +44
+     - +74.0
+     - +59.4
+     - +142.5
+     - +39.4
      - 0
      - 0
      - 22
-     - 3.5
+     - 1.8
      - Per port
    * - ``tlr_lrsm``
-     - 353
+     - 352
      - 40
-     - 49%
-     - +6
-     - +33
-     - +98
-     - +27
+     - 50%
+     - -1.2
+     - +31.3
+     - +89.5
+     - +26.9
      - 0
      - 0
-     - 5
-     - 1.0
-     - Per port
-   * - ``tlr_rrsm``
-     - 693
-     - 75
-     - 44%
-     - +38
-     - +46
-     - +124
-     - +32
-     - 0
-     - 0
-     - 5
-     - 1.2
-     - Per port
-   * - ``tlr_init``
-     - 487
-     - 53
-     - 47%
-     - +114
-     - +50
-     - +205
-     - +34
-     - 0
-     - 0
-     - 4
+     - 9
      - 1.1
      - Per port
+   * - ``tlr_rrsm``
+     - 695
+     - 76
+     - 44%
+     - +26.5
+     - +44.3
+     - +114.1
+     - +31.9
+     - 0
+     - 0
+     - 10
+     - 1.1
+     - Per port
+   * - ``tlr_init``
+     - 613
+     - 69
+     - 46%
+     - +89.6
+     - +47.8
+     - +232.2
+     - +33.2
+     - 0
+     - 0
+     - 8
+     - 1.0
+     - Per port
 
-The total negative setup slack is zero at both corners in every unit, and so
-is the total negative hold slack in every unit but ``tlr_rx``. ``tlr_rx`` misses
-hold at the slow corner by 0.7 ps (total -2.1 ps) on input paths from
-``s_phy_rx_data`` through one input buffer into ``in_data_reg``, so
-``make pnr`` fails. Its input delays are measured from the clock pin of a
-register whose clock arrives about 20 ps before that of the capture flops. The
-flow repairs hold before detailed routing, where this unit had +2.5 ps, and the
-routed parasitics took that away. The hold margin of 15 ps is meant to cover
-this, but ``tlr_rx`` has not been laid out with it, because a run of this unit
-takes about three hours on the shared machine.
+Top-level layout
+~~~~~~~~~~~~~~~~
 
-The units with per-port budgets ran on the RTL of this state. In
-``tlr_lrsm`` and ``tlr_rrsm`` the worst setup paths are now port-to-port paths
-whose budget is close to their synthesized delay. In ``tlr_lrsm`` the path from ``rx_bad`` to ``lrsm_req`` has
-a budget of 175 ps against 133 ps in the synthesized top, took 169 ps after
-routing, and meets setup by 5.6 ps. In ``tlr_rrsm`` the worst path runs from
-``rx_retry_req`` to ``rrsm_ack_req`` and meets setup by 37.6 ps. The window
-compare from ``ack_ptr`` to ``rrsm_ack_seq``, which left ``tlr_rrsm`` only
-37 ps under the 30% budget, now has 1,119 ps. The whole path from the
-register behind ``ack_ptr`` in ``tlr_rbuf`` through ``tlr_rrsm`` into
-``tlr_tx`` takes about 1,000 ps in the synthesized top, and ``tlr_rrsm`` has
-the largest part of it.
+The flat ``tlr_top`` has been laid out once, on the RTL before the init
+hold-off, with six threads. It was placed, its clock tree was built and it was
+globally routed, which took 72 minutes in all, with 35 minutes in global
+routing. Its row above gives the timing estimated from the global routes
+(``TIMING_STAGE=grt``), not from extracted parasitics. The worst setup path
+is the top's own APB read path from ``s_apb_paddr`` to ``s_apb_prdata``,
+which has only the 750 ps that the two 30% port budgets leave. The worst hold
+slack is the 15 ps margin of the hold repair.
 
-The 30% rows do not show whether those units fit their per-port budgets, which
-are tighter than 30% on some ports and looser on others. For example,
-``tlr_tx`` now has 482 ps from ``rrsm_ack_seq`` to its registers, where it had
-1,313 ps before, against 210 ps in the synthesized top. ``tlr_tx`` was laid out
-with the 30% budget on the RTL of this state, and the other 30% units on RTL
-that they share with it. The detailed routing of ``tlr_rbuf`` was stopped once
-by the machine's memory limit and resumed from global routing, and its run
-time counts only the resumed step.
+The worst paths between two units, from the same global routes, are these.
 
-The worst setup path of ``tlr_init`` runs from the ``link_state`` register to
-its output port and meets setup by 113.7 ps. In ``tlr_csr`` the worst setup
-path now runs from ``crc_injected``, which
-arrives late from ``tlr_tx`` (1,665.8 ps), into ``inject_crc`` and meets setup
-by 80.2 ps. The path from ``s_apb_paddr`` to ``s_apb_prdata``, the worst under
-the 30% budget, keeps that budget because both ports belong to the top, and
-meets setup by 127.3 ps.
+.. list-table::
+   :header-rows: 1
+
+   * - Corner and check
+     - Slack (ps)
+     - From
+     - To
+   * - WC setup
+     - +360.8
+     - ``u_rbuf`` ``ack_ptr[1]``
+     - ``u_tx`` ``head_data_reg[462]``
+   * - WC hold
+     - +101.3
+     - ``u_tx`` ``head_data_reg[112]``
+     - ``u_rbuf`` SRAM ``wd_in[112]``
+   * - BC setup
+     - +1,097.9
+     - ``u_rbuf`` ``ack_ptr[1]``
+     - ``u_tx`` ``head_data_reg[483]``
+   * - BC hold
+     - +15.0
+     - ``u_tx`` ``head_data_reg[99]``
+     - ``u_rbuf`` SRAM ``wd_in[99]``
+
+Every path from the receive verdict in ``tlr_rx`` through ``tlr_rrsm`` into
+the head register of ``tlr_tx`` therefore has at least 360 ps to spare at the
+slow corner with its estimated wires, and no path between units needs a repair
+in the RTL on this evidence.
+
+Detailed routing did not finish. With six threads the router held 21 GB by its
+own count and 24 GB of resident memory, all of the machine's, at 70% of its
+first pass after 40 minutes, with 6,639 violations still open, and it was
+stopped. The flat top therefore does not fit in 20 GB with six router threads.
+Detailed routing with fewer threads from the saved global routes, or the
+flow's hierarchical mode, has not been tried.
+
+Units
+~~~~~
+
+Every unit that was laid out is routed with no DRC violation and no unrouted
+net. ``tlr_rx`` and the four small units were laid out again with the budgets
+derived after the init hold-off was added. ``tlr_csr``, ``tlr_rrsm`` and ``tlr_init`` meet
+every slack target. ``tlr_lrsm`` misses setup at WC by 1.2 ps on its
+port-to-port path from ``rx_bad`` to ``lrsm_req``. The budget shares a path's
+slack among its units in proportion to their synthesized delay, so this short
+path gets little room for the buffers that layout adds, and the table derived
+again after the hold-off gave it a few picoseconds less than the table it met
+before (by 5.6 ps). The same path runs from a register of ``tlr_rx`` through
+``tlr_lrsm`` to ``tlr_tx`` in the flat top, where every path between units has
+at least 360 ps to spare at WC setup on its global routes. A fixed margin per
+unit segment, taken before the slack is shared, would remove this kind of miss
+and has not been tried.
+
+``tlr_rx`` was laid out again with its per-port budget and the hold margin,
+and meets every target. The hold miss of its earlier run (-0.7 ps at WC on
+``s_phy_rx_data`` into ``in_data_reg``) is gone, and the same paths now have
++10.5 ps, the worst hold slack of the unit. Its worst setup path runs from the
+``rx_seq`` register to its output port, whose budget leaves it +12.3 ps. Its
+detailed routing was stopped once by the machine's memory limit, while the flat
+top was routing beside it, and resumed from global routing. The run time adds
+up the steps of both attempts.
+
+``tlr_rbuf`` and ``tlr_tx`` were not laid out again. Their rows are from the
+30% budget, and they have not been checked against their per-port budgets,
+which are tighter than 30% on some ports. For example, ``tlr_tx`` has 482 ps
+from ``rrsm_ack_seq`` to its registers, where it had 1,313 ps before, against
+210 ps in the synthesized top. The detailed routing of ``tlr_rbuf`` was stopped
+once by the machine's memory limit and resumed from global routing, and its
+run time counts only the resumed step.
