@@ -38,7 +38,9 @@ software the counters, logs, interrupt and error injection.
   own stage on replay. A word with an uncorrectable error is never sent.
 - Retry timeout and reissue, retrain after four tries, fatal after two failed
   retrains, and an init exchange with fresh and phase flags after link-up and
-  retrain that keeps the buffered flits.
+  retrain that keeps the buffered flits. After a link reset the end ignores
+  received init flits for `INIT_HOLDOFF` cycles (256 from reset), so software
+  can link reset a fatal end at once.
 - Saturating counters per error class, first-error and fatal logs, interrupt
   status, enable and mask per severity, and CRC and ECC injection.
 - `rtl/` (Verilog-2005, file list `rtl/tlr.f`), bound SystemVerilog checkers in
@@ -58,7 +60,8 @@ software the counters, logs, interrupt and error injection.
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Register header check, replay buffer unit testbench, then every top-level test on fixed seeds, `TEST_JOBS` at a time (all cores by default), on builds that count coverage |
 | `make coverage` | `make test`, then line, branch and cover point coverage of `rtl/` from that run (test plan in `doc/verification.rst`) |
-| `make formal` | SymbiYosys proofs on the reduced build, with the proof table (`doc/formal.rst`) |
+| `make formal` | The SymbiYosys proofs of CI on the reduced build, with the proof table (`doc/formal.rst`) |
+| `make formal-deep` | The deep proof tasks, which take longer than about ten minutes each (outside CI) |
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv`, each row applied to a copy and run against its simulation test or SymbiYosys task, `MUTANT_JOBS` rows at a time, with the proof of every row listed as equivalent run again |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of `tlr_top` by the stock flow and slow-corner timing before placement (outside CI) |
@@ -69,22 +72,18 @@ software the counters, logs, interrupt and error injection.
 CI (`.ci/run`) runs `make lint`, `make elab`, `make test coverage` (one
 invocation, so the test lists are simulated once), `make formal` and
 `make mutants`. One run of `.ci/run` on a clean clone of this state with an
-empty HOME took 1,904 s after the package installation on the 8-core machine
-(lint and elab 6 s, test and coverage 830 s, formal 508 s, mutants 560 s),
-with layout runs sharing the machine.
-
-Under `taskset -c 6,7`, which makes `nproc` report two cores, a run of the
-earlier state without the quiet-channel proof took 2,955 s after the package
-installation (lint and elab 4 s, test and coverage 1,272 s, formal 210 s,
-mutants 1,463 s), with layout runs sharing the machine. The quiet-channel proof
-alone took 491 s on two cores, so a two-core run of this state should take
-about 55 minutes, well inside 120.
+empty HOME, under `taskset -c 6,7` so that `nproc` reported two cores, took
+6,139 s after the package installation (lint and elab 6 s, test and
+coverage 1,665 s, formal 771 s, mutants 3,697 s), with layout runs on the
+machine's other six cores. That is more than the 90 minutes aimed at for two
+cores, and inside CI's limit of 120 minutes (see Known issues).
 
 `make elab`, `make synth`, `make budget`, `make pnr`, `make gls` and the
 equivalence proofs of `make mutants` read the flow and its macro files from
-the OpenROAD-flow-scripts installation named by `FLOW_HOME`. The tests need
-Verilator 5.052 and zlib (`zlib1g-dev`), and `make mutants` uses `ccache` when
-it is installed.
+the OpenROAD-flow-scripts installation named by `FLOW_HOME`, and `.ci/run`
+stops at once when it is not set. The tests need Verilator 5.052 and zlib
+(`zlib1g-dev`), the marked-flit proof needs the bitwuzla solver, and
+`make mutants` uses `ccache` when it is installed.
 
 ## Measured results
 
@@ -97,153 +96,172 @@ fails a test that misses one.
 | First beat on `s_tx` to first beat on `m_phy_tx`, error-free | at most 2 cycles | 2 cycles | `make test` (`full_rate`) |
 | Last received beat to first beat on `m_rx` | at most 3 cycles | 3 cycles | `make test` (every test) |
 | Offered PHY flit slots filled by a delivered protocol flit, per direction, error-free | at least 99% | 100.00% each way (2,600 slots) | `make test` (`full_rate`) |
-| The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.37% A to B and 96.94% B to A (102,961 slots each way, 105 and 87 damaged flits); 96.57% and 95.98% with random PHY stalls (101 and 114 damaged flits) | `make test` (`soak_fill`) |
-| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 165 cycles worst over 542 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
+| The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.33% A to B and 96.40% B to A (103,547 slots each way); 96.84% and 96.13% with random PHY stalls | `make test` (`soak_fill`) |
+| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 164 cycles worst over 564 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
 | The same with both directions failing at once | at most 168 cycles | 159 cycles worst (26 samples in each of two seeds) | `make test` (`err_both_directions`) |
 | Random soak, 20 seeds of 20,000 to 24,000 flits each way with their own delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
-| Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (627 of 627 lines) | `make coverage` |
-| Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (300 of 300 arms) | `make coverage` |
-| Cover points of the test plan | all hit | 80 of 80 | `make coverage` |
-| Proofs at `SEQ_W=4`, `WINDOW=4` | every task passes | 11 of 11 tasks pass in 508 s: P3 and P4 proved by induction, P1, P2 and P5 bounded at 36, 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 3 proved equivalent (M11, M26, M30), 1 waived (M31), none surviving, in 560 s, before row M32 was added and before the proofs were run by `make mutants`. M11, M26, M30 and M32 alone, with the proofs run: M32 killed and 3 proofs passing, in 1,494 s at `MUTANT_JOBS=2` | `make mutants` |
-| Cells after synthesis, ASAP7 | none set | 64,490 (64,486 standard cells, 4 macros) | `make synth` |
-| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +233 ps | `make synth` |
+| Top-level and unit tests | every test passes | 124 of 124 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds, with no test listed as a known issue | `make test` |
+| Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (642 of 642 lines) | `make coverage` |
+| Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (308 of 308 arms) | `make coverage` |
+| Cover points of the test plan | all hit | 85 of 85 | `make coverage` |
+| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 13 of 13 tasks pass in 771 s on two cores: P1 proved by induction (marked flit, A to B) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, and five witness tasks reached, one of them a delivery after a wrap and a replay | `make formal` |
+| Deep proofs | every task passes | 3 of 3 pass in 1,014 s on one job: P1 bounded at 60 cycles with both packers and faults from reset, witnesses of a delivery after a wrap and of a retry across one. P7 (deadlock freedom) not proven | `make formal-deep` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 3,697 s on two cores. M32, the row for the sequence wrap, is killed by `err_both_directions`, and no proof kills it | `make mutants` |
+| Cells after synthesis, ASAP7 | none set | 64,701 (64,697 standard cells, 4 macros) | `make synth` |
+| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +273.6 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
 | `err_random` (seed 101) and `err_ecc_single` (seed 152) on the synthesized netlist | pass | pass | `make gls` |
-| Message model, escalation run, pipeline model | pass | pass (3.1 million, 1.6 million and 0.19 million states) | `make model` |
+| Message model and escalation run | pass | pass (3.1 million and 1.6 million states, 173 s and 95 s) | `make model` |
+| Pipeline model | pass | pass (0.19 million states) | `make model` |
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
-come from one run of `.ci/run` on this repository, on the 8-core machine with a
-layout running beside it. `make model` ran on the models of this state. The
-message model and its escalation run were run again after the init hold-off
-was added to the message model, and took 173 s and 95 s with
-`MODEL_TIME_LIMIT=1200`. The pipeline model did not change, and its run took
-270 s of wall time on a machine loaded about twice over.
-`make synth` and `make gls` ran on the RTL of this state before `tlr_rrsm`
-lost a register that duplicated its rewind target, and before the init
-hold-off was added. ABC proved the
-`tlr_rrsm` of that run and the present one equivalent, so the netlist was not
-rebuilt. The synthesis figures are for the netlist
-before placement, with ideal clocks and no wire load, timed on data pins with
-the reset input excluded.
+come from the two-core run of `.ci/run` described above. `make synth` and
+`make gls` ran on the RTL of this state. `make formal-deep` ran on the RTL
+before the init hold-off, which acts only on a link reset, and no harness makes
+one. The message model and its escalation run were run after the init hold-off
+was added to the message model, with `MODEL_TIME_LIMIT=1200`. The pipeline
+model did not change and was not run again. The synthesis figures are for the
+netlist before placement, with ideal clocks and no wire load, timed on data
+pins with the reset input excluded.
 
 ## Layout
 
-The synthesized `tlr_top` is 64,490 cells, past the 40,000 that the flow is
-expected to take whole. `make pnr` lays out each of the seven units on its own
-from one configuration (`syn/unit.mk`) and one SDC (`syn/unit.sdc`) at
-1,875 ps, and `tlr_top` flat from its own (`syn/config.mk` and
-`syn/constraint.sdc`). A unit port to another unit gets its maximum delay from
-`syn/unit_budget.tcl`, written by `make budget`, so that the unit segments of a
-path and a 60 ps allowance on each net between units add up to at most one
-period. A port to the top's own ports keeps 30% of the period, and every port
-has a minimum of 20 ps, measured from the clock at a register of the unit.
-`tlr_rbuf` is laid out with its four SRAM macros. `doc/layout.rst` describes
-the runs. The table is printed by `make pnr` (`scripts/pnr_table.py`), and the
-last column gives the budget a unit was laid out with.
+`make pnr` lays out `tlr_top` flat from its own configuration
+(`syn/config.mk`, `syn/constraint.sdc`) and each of the seven units from one
+configuration and one SDC (`syn/unit.mk`, `syn/unit.sdc`), at 1,875 ps. The
+flat top is the run that times the paths between units with their wires. A
+unit port to another unit gets its maximum delay from `syn/unit_budget.tcl`,
+written by `make budget`, so that the unit segments of a path and a 60 ps
+allowance on each net between units add up to at most one period. A port to
+the top's own ports keeps 30% of the period, and every port has a minimum of
+20 ps, measured from the clock at a register of the design. The flow repairs
+hold to a margin of 15 ps in every design. `doc/layout.rst` describes the runs,
+and `make pnr` prints the table (`scripts/pnr_table.py`).
 
-| Unit | Cells | Area (um2) | Util. | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result | Budget |
+| Design | Cells | Area (um2) | Util. | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result | Budget |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tlr_top` | not run | | | | | | | | | | top |
-| `tlr_rx` | 32,421 | 4,868 | 42% | +418 | -0.7 (TNS -2.1) | +655 | +6 | 0 | 0 | hold missed | 30% |
-| `tlr_rbuf` (with 4 macros) | 21,585 | 9,047 | 36% | +418 | +44 | +573 | +1 | 0 | 0 | met | 30% |
+| `tlr_top` | 69,523 and 4 macros | 16,450 | 41% | +86.3 | +18.1 | +439.1 | +15.0 | not routed | not routed | global routing only | top |
+| `tlr_rx` | 32,280 | 4,856 | 42% | +12.3 | +10.5 | +88.8 | +14.9 | 0 | 0 | met | per port |
+| `tlr_rbuf` | 21,585 and 4 macros | 9,047 | 36% | +418 | +44 | +573 | +1 | 0 | 0 | met | 30% |
 | `tlr_tx` | 15,352 | 2,281 | 43% | +234 | +29 | +515 | +19 | 0 | 0 | met | 30% |
-| `tlr_csr` | 3,305 | 388 | 42% | +80 | +71 | +150 | +44 | 0 | 0 | met | per port |
-| `tlr_lrsm` | 353 | 40 | 49% | +6 | +33 | +98 | +27 | 0 | 0 | met | per port |
-| `tlr_rrsm` | 693 | 75 | 44% | +38 | +46 | +124 | +32 | 0 | 0 | met | per port |
-| `tlr_init` | 487 | 53 | 47% | +114 | +50 | +205 | +34 | 0 | 0 | met | per port |
+| `tlr_csr` | 2,907 | 368 | 42% | +74.0 | +59.4 | +142.5 | +39.4 | 0 | 0 | met | per port |
+| `tlr_lrsm` | 352 | 40 | 50% | -1.2 | +31.3 | +89.5 | +26.9 | 0 | 0 | setup missed | per port |
+| `tlr_rrsm` | 695 | 76 | 44% | +26.5 | +44.3 | +114.1 | +31.9 | 0 | 0 | met | per port |
+| `tlr_init` | 613 | 69 | 46% | +89.6 | +47.8 | +232.2 | +33.2 | 0 | 0 | met | per port |
 
-Every unit is routed with no DRC violation and no unrouted net, and total
-negative setup slack is zero at both corners. Six units meet every slack
-target. `tlr_rx`, routed to the end for the first time, misses hold at the slow
-corner by 0.7 ps on input ports `s_phy_rx_data` into `in_data_reg`, so
-`make pnr` fails (see Known issues). The units marked 30% were laid out with
-the earlier budget of 30% of the period on every port and no hold margin in
-the unit flow, `tlr_tx` on the RTL of this state and the others on RTL they
-share with it. The units marked per port ran on this state with the 15 ps hold
-margin. The tightest of them is `tlr_lrsm`, whose path from `rx_bad` to
-`lrsm_req` meets its budget by 5.6 ps.
+The `tlr_top` row is timed from its global routes (`TIMING_STAGE=grt`), on the
+RTL before the init hold-off, because its detailed routing took all of the
+machine's memory and was stopped (see Known issues). Its worst path between
+two units has +360.8 ps at WC setup (from `u_rbuf` `ack_ptr` to `u_tx`
+`head_data_reg`), +101.3 ps at WC hold, +1,097.9 ps at BC setup and +15.0 ps
+at BC hold, so the path from the receive verdict through `tlr_rrsm` into the
+head register of `tlr_tx` needs no repair in the RTL. The top's worst setup
+path is its own APB read path from `s_apb_paddr` to `s_apb_prdata`. The units
+marked per port were laid out on this state with `syn/unit_budget.tcl` and
+the 15 ps hold margin. The units marked 30% were laid out with the earlier
+budget of 30% of the period on every port, without the hold margin, on RTL
+that they share with this state.
 
 ## Known issues
 
 Each line is a missed target, a test that fails, a weakness found or a check
 not done.
 
-- `make pnr` does not pass. `tlr_rx` (32,421 cells) is routed with no DRC
-  violation, but its worst hold slack at the slow corner is -0.7 ps (total
-  -2.1 ps), on input paths from `s_phy_rx_data` through one input buffer into
-  `in_data_reg`. The capture flops' clock arrives about 20 ps after that of the
-  register whose clock pin the port budget is measured from, and the flow's
-  hold repair, run before detailed routing, left +2.5 ps that the routed
-  parasitics took away. This was the third run of the unit and the first to
-  finish. A hold margin for the flow's repair step is the likely remedy and was
-  not tried, because a run takes about three hours on the shared machine.
-- `tlr_rx`, `tlr_rbuf` and `tlr_tx` have not been laid out with their
-  per-port budgets, which are tighter than 30% of the period on some
-  ports. The flat layout of `tlr_top`, the only run that times the paths
-  between units with their wires, has not been run on this state, so the 60 ps
-  wire allowance is an estimate.
+- The flat layout of `tlr_top` has not been routed, so `make pnr` does not
+  pass. Its first run, on the RTL before the init hold-off, placed 69,523
+  standard cells and the four macros at 41% utilization and finished global
+  routing. Timed from the global routes (`TIMING_STAGE=grt`, see
+  `doc/layout.rst`), the worst setup and hold slack are +86.3 ps and +18.1 ps
+  at WC and +439.1 ps and +15.0 ps at BC, and the worst path between two units
+  is +360.8 ps at WC setup (from `u_rbuf` `ack_ptr` to `u_tx`
+  `head_data_reg`), +101.3 ps at WC hold, +1,097.9 ps at BC setup and +15.0 ps
+  at BC hold. Detailed routing with six threads had reached 24 GB, all of the
+  machine's memory, at 70% of its first pass after 40 minutes with 6,639
+  violations open, and was stopped. So the flat top does not fit in 20 GB with
+  six router threads. Detailed routing with fewer threads from the saved global
+  routes, or the flow's hierarchical mode, has not been tried.
+- `tlr_rbuf` and `tlr_tx` have not been laid out with their per-port budgets,
+  which are tighter than 30% of the period on some ports, or with the hold
+  margin. Their rows are from earlier runs with 30% on every port.
 - The budget shares a path's slack among its units in proportion to their
   synthesized delay, so a short port-to-port path gets a small margin for the
-  buffers and wires that layout adds. `tlr_lrsm` met its `rx_bad` to
-  `lrsm_req` budget by 5.6 ps.
-- Property P6 of `make formal` (delivery within 48 cycles once the channel
-  stops failing) is proved only in part: by the quiet-channel harness, bounded
-  at 85 cycles, for a failing period of at most 12 cycles after the link comes
-  up, with one packer offering. Longer failing periods, after which a retry
-  can run out of tries and retrain, faults during the first init exchange and
-  both packers offering at once are not covered (`doc/formal.rst`). P1 (exactly
-  once and in order) is proved only to 36 cycles, and P2 and P5 are bounded
-  proofs because induction did not converge.
-- The single-cycle corner tests reach a retry request decoded in the
-  activation cycle (`cov_request_in_activation`), an `INJ_CRC`
-  and an `INJ_ECC_SINGLE` write in their clear cycles
-  (`cov_inject_write_at_clear`, `cov_ecc_write_at_clear`), ECC corrected and
-  uncorrectable events in one cycle (`cov_events_together`) and fatal causes 4
-  and 5 in one cycle (`cov_fatal_causes_together`). No test writes
-  `INJ_ECC_DOUBLE` in its clear cycle, or meets other classes or causes in one
-  cycle. Assertions check these cases if they occur.
-- The specification does not say how an end in init treats a retry request
-  that arrives after it has heard its peer and before it has sent its phase 1
-  flit. The RTL leaves it unserved and replays from the peer's expected number.
-- `rst_link_reset_after_fatal` fails on this RTL, which has no init hold-off
-  after a link reset, and is listed in `dv/tests/known_issues.list`.
-- Mutant M31 is waived: it changes `m_phy_tx_sof` only while `m_phy_tx_valid`
-  is low, where the specification defines no value.
+  buffers and wires that layout adds. `tlr_lrsm` misses its budget at WC setup
+  by 1.2 ps on the path from `rx_bad` to `lrsm_req`, with the budgets derived
+  again after the init hold-off was added (it met the earlier table by 5.6 ps).
+  The path is a unit-to-unit path, and in the global-routed flat top every
+  such path has at least +360.8 ps at WC setup.
+- `.ci/run` took 6,139 s on two cores, more than the 90 minutes aimed at
+  for two cores, though inside CI's limit of 120 minutes. It was measured with
+  layout runs on the machine's other six cores. `make mutants` took 3,697 s
+  of it, because every mutant compiles the testbench with a cache that starts
+  empty in a clean clone, and a row that changes `tlr_rx`, `tlr_rbuf` or
+  `tlr_rrsm` misses much of it (M32 took about 15 minutes).
+- Property P7 (deadlock freedom: once the channel is quiet, the oldest owed flit
+  is delivered within 80 cycles or an end is fatal) is not proven. Two
+  unbounded attempts with `abc pdr` were stopped undecided after 26 and 34
+  minutes, a bounded run with faults only in the first 24 cycles was stopped at
+  step 95 of 104, and `deep_bmc` (`make formal-deep`) is bounded at 60 cycles,
+  short of the bound of 80. No full proof reaches a sequence wrap, which
+  needs about 111 cycles for the first and 175 for two. Wraps, and a retry
+  across a wrap, are shown only by the reach tasks `mark_reach`, `deep_wrap`
+  and `deep_retry`.
+- Property P6 (delivery within 48 cycles once the channel stops failing) is
+  proved only for a failing period of at most 12 cycles after the link comes
+  up, with one packer offering, bounded at 85 cycles.
+- Property P1 is proved without a depth bound only from end A to end B, and
+  only with the constant CRC, pass-through SEC-DED and 16-word SRAM models, no
+  channel delay and no link reset or injection. The other direction follows
+  from the symmetry of the harness and was not run. The proof needs the
+  bitwuzla solver. P2 and P5 are bounded proofs because induction did not
+  converge.
+- No proof kills mutant M32 (a window check without modulo arithmetic, wrong
+  only once the window spans the wrap). Its only effect is a false fatal error,
+  and every pair harness stops checking once an end is fatal. `pair_bmc` at
+  depth 36 passes on it. The simulation test `err_both_directions` kills it
+  through an assertion of `tlr_rrsm_sva`.
 - `err_ack_wrap` damages only one of the two flits it aims at the sequence wrap.
   The channel model holds one damage request at a time, and the request for
-  flit 0 replaces the one for flit 255 before that flit is sent. The test does
-  not kill mutant M32 (a window check without modulo arithmetic), which
-  `err_both_directions` and 17 other entries of the lists kill. No task of
-  `make formal` kills M32, because the pair harness stops checking once an end
-  is fatal (see the test plan).
-- With the platform's ASAP7 cell models, the gate-level testbench in Verilator
-  never brought the link up, while the same netlist comes up in Icarus and with
-  cells that Yosys builds from their Liberty functions. `make gls` uses the
-  latter, and the cause was not found.
-- Only `err_random` and `err_ecc_single` run at gate level.
+  flit 0 replaces the one for flit 255 before that flit is sent, so the test
+  never sees a window that spans the wrap and does not kill M32.
+- The equivalence proofs of M11, M26 and M30 are sequential miters from reset
+  proved by ABC (`scripts/mutant_reset_proof.sh`), not eqy. eqy split
+  `tlr_rbuf` with M11 into 15,114 partitions and would have taken about an hour
+  in every `make mutants`.
+- Mutant M31 is waived: it changes `m_phy_tx_sof` only while `m_phy_tx_valid`
+  is low, where the specification defines no value.
+- No test writes `INJ_ECC_DOUBLE` in its clear cycle, or meets pairs of event
+  classes or fatal causes other than those of `cov_events_together` and
+  `cov_fatal_causes_together` in one cycle. Assertions check these cases if
+  they occur.
 - A reset of one end alone by `rst_n` starts no init hold-off, so the reset
   end can still complete its exchange on an init flit that its peer sent before
   the reset. The peer then declares fatal, and the link may need a link reset
   of both ends. A link reset of the reset end right after `rst_n` avoids this.
-- No test yet link resets an end within a round trip of its fatal error. The
-  init hold-off is checked by the assertions of `tlr_init_sva` in the tests
-  that link reset an end, and by the message model.
 - A reset end whose phase 0 init flits are all lost is detected only by its
   own acknowledge-range or init-window fatal error, and the link then needs two
   link resets.
 - `FATAL_LOG.WR_PTR` can exceed `LINK_STATUS.WR_PTR` by one, when a first beat
   accepted just before the fatal error could not be written.
+- With the platform's ASAP7 cell models, the gate-level testbench in Verilator
+  never brought the link up, while the same netlist comes up in Icarus and with
+  cells that Yosys builds from their Liberty functions. `make gls` uses the
+  latter, and the cause was not found. Only `err_random` and `err_ecc_single`
+  run at gate level.
 - The Murphi message model runs at 2-bit sequence numbers with two tries and
   one retrain, and leaves out timing. `doc/models.rst` lists what it leaves out.
 - A first beat offered while idle flits are being sent waits for the next flit
   boundary, so the time from valid to the PHY is 2 to 5 cycles. The time from
   acceptance is always 2.
+- The pair, quiet, deep and marked-flit harnesses each repeat the block that
+  instantiates the two ends, their channel and their APB set-up, and the quiet
+  SRAM models are variants of the pair ones. They were not merged, because
+  every proof would have to be run again.
 
 ## Release
 
-This state is not release 1.0. Lint, elab, test, coverage, formal and mutants
-pass in CI, `make gls` passes, and every unit is routed, but `make pnr` fails
-on the 0.7 ps hold miss of `tlr_rx` at the slow corner. The known issues above
-hold no data corruption or hang found by the tests, the models or the proofs.
-Property P6 is proved only for a failing period of at most 12 cycles.
+This state is not release 1.0. Lint, elab, test, coverage, formal and
+mutants pass in CI, `make gls` passes, and the tests, the models and the proofs
+have found no data corruption or hang. `make pnr` fails: the flat `tlr_top`
+is not routed, `tlr_lrsm` misses its per-port budget by 1.2 ps, and `tlr_rbuf`
+and `tlr_tx` have not been laid out with their per-port budgets. `tlr_rx` now
+meets hold at both corners. Deadlock freedom (P7) is not proven.
