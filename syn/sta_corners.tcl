@@ -9,6 +9,10 @@ set stage final
 if { [info exists ::env(TIMING_STAGE)] } {
   set stage $::env(TIMING_STAGE)
 }
+if { $stage ni {final grt} } {
+  puts "corners: FAIL, unknown TIMING_STAGE $stage, use final or grt"
+  exit 1
+}
 if { $stage eq "grt" } {
   load_design 5_1_grt.odb 5_1_grt.sdc
   set_propagated_clock [all_clocks]
