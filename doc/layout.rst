@@ -59,7 +59,11 @@ design misses one of its layout targets:
 The flow's own final report gives the worst slack over both corners together.
 The per-corner figures come from ``syn/sta_corners.tcl``, which reads the
 final database, the flow's extracted parasitics and the Liberty files of both
-corners, and reports setup and hold on each corner alone. It also counts the
+corners, and reports setup and hold on each corner alone. It applies the
+committed constraints again (``syn/unit.sdc`` with the current
+``syn/unit_budget.tcl``, or ``syn/constraint.sdc`` for the top) in place of the
+flow's own copy, so a layout made on an earlier budget table is judged by the
+current one. The flow does not start again when only the table changes. It also counts the
 signal nets that have pins to join but no wire. Its summary is
 ``reports/asap7/<design>/base/7_corners.txt`` and the five worst paths of each
 corner and check are in ``7_paths_<corner>_<max|min>.rpt`` beside it.

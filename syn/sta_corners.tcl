@@ -15,14 +15,21 @@ if { $stage ni {final grt} } {
 }
 if { $stage eq "grt" } {
   load_design 5_1_grt.odb 5_1_grt.sdc
-  set_propagated_clock [all_clocks]
+} else {
+  load_design 6_final.odb 6_final.sdc
+}
+
+# Time against the committed constraints rather than the flow's copy of them,
+# so that a layout made on an earlier port budget table is judged by the
+# current one
+read_sdc $::env(SDC_FILE)
+set_propagated_clock [all_clocks]
+
+if { $stage eq "grt" } {
   estimate_parasitics -global_routing
   set summary_name 7_corners_grt.txt
   set paths_stem 7_paths_grt
 } else {
-  load_design 6_final.odb 6_final.sdc
-  set_propagated_clock [all_clocks]
-
   # Read the extracted parasitics
   set spef $::env(RESULTS_DIR)/6_final.spef
   if { ![file exists $spef] } {
