@@ -11,6 +11,8 @@ PERIOD = 1875.0
 TOP_SHARE = 0.30
 TOP_INPUT = TOP_SHARE * PERIOD
 TOP_OUTPUT = PERIOD - TOP_SHARE * PERIOD
+MARGIN = 50.0
+ROUNDING = 0.1
 BIT = re.compile(r"\[\d+\]$")
 
 
@@ -101,23 +103,26 @@ def build_nets(pins, top_ports):
 
 
 class Budget:
-    def __init__(self, nets, port_net, reg_out, in_reg, in_out, allowance):
+    def __init__(self, nets, port_net, reg_out, in_reg, in_out, allowance, margin):
         self.nets = nets
         self.allowance = allowance
+        self.margin = margin
         self.net_of = {key: net for key, (_, net) in port_net.items()}
         self.starts = defaultdict(list)
         self.ends = defaultdict(list)
         self.forward = defaultdict(list)
         self.backward = defaultdict(list)
+
+        # Place every segment at its synthesized delay plus the margin
         for (instance, port), delay in reg_out.items():
-            self.starts[self.net_of[(instance, port)]].append((instance, delay))
+            self.starts[self.net_of[(instance, port)]].append((instance, delay + margin))
         for (instance, port), delay in in_reg.items():
-            self.ends[self.net_of[(instance, port)]].append((instance, delay))
+            self.ends[self.net_of[(instance, port)]].append((instance, delay + margin))
         for (instance, source, target), delay in in_out.items():
             source_net = self.net_of[(instance, source)]
             target_net = self.net_of[(instance, target)]
-            self.forward[source_net].append((target_net, instance, delay))
-            self.backward[target_net].append((source_net, instance, delay))
+            self.forward[source_net].append((target_net, instance, delay + margin))
+            self.backward[target_net].append((source_net, instance, delay + margin))
         self.order = self.topological_order()
 
     def topological_order(self):
@@ -213,12 +218,12 @@ class Budget:
             current = target
         return start, path, end
 
-    # Share the slack of the path among its segments by delay
+    # Share the slack left after the margins among the segments by delay
     def assign(self, start, path, end):
         segments = [item for item in path if not isinstance(item, str)]
         wires = sum(self.wire(item) for item in path[:-1] if isinstance(item, str))
-        total = sum(segments)
-        slack = end - start - total - wires
+        total = sum(segments) - self.margin * len(segments)
+        slack = end - start - sum(segments) - wires
         time = start
         for item in path:
             if isinstance(item, str):
@@ -227,7 +232,7 @@ class Budget:
                     net.fixed = round(time, 1)
                 time = net.fixed + self.wire(item)
             else:
-                share = item / total if total > 0 else 1.0 / len(segments)
+                share = (item - self.margin) / total if total > 0 else 1.0 / len(segments)
                 time += item + slack * share
 
     def solve(self):
@@ -245,12 +250,13 @@ def main():
     parser.add_argument("graph")
     parser.add_argument("table")
     parser.add_argument("--wire", type=float, default=60.0)
+    parser.add_argument("--margin", type=float, default=MARGIN)
     args = parser.parse_args()
 
     try:
         units, pins, top_ports, reg_out, in_reg, in_out = read_graph(args.graph)
         nets, port_net = build_nets(pins, top_ports)
-        budget = Budget(nets, port_net, reg_out, in_reg, in_out, args.wire)
+        budget = Budget(nets, port_net, reg_out, in_reg, in_out, args.wire, args.margin)
     except (GraphError, KeyError, ValueError) as error:
         print(f"budget: FAIL, {error}")
         return 1
@@ -260,11 +266,12 @@ def main():
         if net.top_input:
             net.fixed = TOP_INPUT
 
-    # Report every net whose flat slack cannot cover its wire allowances
+    # Report every net whose flat slack cannot cover its wire allowances and margins
     early, late, free_early, free_late = budget.window()
     short = []
     flat = []
-    print(f"budget: {len(units)} units, {len(nets)} nets, wire allowance {args.wire:g} ps")
+    print(f"budget: {len(units)} units, {len(nets)} nets, wire allowance {args.wire:g} ps, "
+          f"segment margin {args.margin:g} ps")
     for name in budget.order:
         net = nets[name]
         if net.fixed is None:
@@ -275,7 +282,7 @@ def main():
         if slack < 0:
             short.append((slack, name))
     flat.sort()
-    print("budget: tightest nets (flat slack after wire allowances, ps)")
+    print("budget: tightest nets (flat slack after wire allowances and margins, ps)")
     for slack, name in flat[:8]:
         print(f"budget:   {slack:+8.1f}  {name}")
     budget.solve()
@@ -299,15 +306,22 @@ def main():
     for margin, text in margins[:8]:
         print(f"budget:   {margin:+8.1f}  {text}")
 
+    # Allow for the table's rounding of both ends of a segment to 0.1 ps
+    thin = [(margin, text) for margin, text in margins if margin < args.margin - ROUNDING]
+
     write_table(args, units, nets, port_net, reg_out, in_reg, in_out)
     print(f"budget: wrote {args.table}")
 
-    if short:
-        for slack, name in sorted(short):
-            print(f"budget: FAIL, net {name} has {slack:+.1f} ps of flat slack after "
-                  f"its {args.wire:g} ps wire allowances, which needs an RTL change")
+    for slack, name in sorted(short):
+        print(f"budget: FAIL, net {name} has {slack:+.1f} ps of flat slack after its "
+              f"{args.wire:g} ps wire allowances and {args.margin:g} ps segment margins, "
+              "which needs an RTL change")
+    for margin, text in thin:
+        print(f"budget: FAIL, segment {text} has {margin:+.1f} ps over its synthesized delay, "
+              f"less than the {args.margin:g} ps margin")
+    if short or thin:
         return 1
-    print("budget: every unit-to-unit net covers its wire allowance")
+    print("budget: every unit-to-unit net covers its wire allowances and segment margins")
     return 0
 
 
@@ -323,8 +337,8 @@ def write_table(args, units, nets, port_net, reg_out, in_reg, in_out):
     lines = [
         "# Generated by scripts/budget.py (make budget) from the synthesized timing",
         "# of tlr_top with its units kept. Do not edit.",
-        f"# Wire allowance {args.wire:g} ps per unit-to-unit net, {default:g} ps on a port",
-        "# with no path in its unit.",
+        f"# Wire allowance {args.wire:g} ps per unit-to-unit net, margin {args.margin:g} ps",
+        f"# per unit segment, {default:g} ps on a port with no path in its unit.",
     ]
     for instance in sorted(units, key=lambda name: units[name]):
         module = units[instance]
