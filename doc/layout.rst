@@ -124,22 +124,36 @@ module kept (``SYNTH_HIERARCHICAL=1``), then times each unit of that netlist
 alone at the slow corner with OpenSTA. The delays from its registers to each
 output, from each input to its registers and from each input to each output
 form a graph of the nets between units, with the wire allowance on every net.
-The budget points are spread over this graph one worst path at a time, and the
-slack that is left on a path is shared among its unit segments in proportion
-to their synthesized delay. ``scripts/budget.py`` writes the table and fails
-when a net has too little flat slack to cover its wire allowances. Such a net
-needs an RTL change, not a looser budget. You run ``make budget`` again after
-any RTL change that moves a port or a path between units, and commit the
-table with it. It runs outside CI, takes ``BUILD_DIR`` and ``NUM_CORES`` as
-``make pnr`` does, and took about 8 minutes with two threads, most of them in
-synthesis.
+The budget points are spread over this graph one worst path at a time. Every
+unit segment of a path first gets its synthesized delay plus a margin of 50 ps,
+and the slack that is left after the margins and wire allowances is shared
+among the segments in proportion to their synthesized delay.
+``scripts/budget.py`` writes the table and fails when a net has too little
+flat slack to cover its wire allowances and the margins of its path, or when
+a segment of the table ends up with less than its margin (0.1 ps is allowed
+for the rounding of the table). Such a net needs an RTL change, not a looser
+budget. You run ``make budget`` again after any RTL change that moves a port
+or a path between units, and commit the table with it. It runs outside CI,
+takes ``BUILD_DIR`` and ``NUM_CORES`` as ``make pnr`` does, and took about 8
+minutes with two threads.
+
+The margin is there because layout adds delay that the synthesized netlist
+does not contain. The flow places a buffer on every port of a unit, and each
+costs about 20 to 35 ps at the slow corner, so a port-to-port segment carries
+two of them. Without the margin, a segment with little synthesized delay got
+little of its path's slack. ``tlr_lrsm`` then missed setup at WC by 1.2 ps
+from ``rx_bad`` to ``lrsm_req``, whose budget was 33.3 ps above its
+synthesized delay of 132.5 ps. The margin cannot be raised much further,
+because the tightest path has four segments and 211.5 ps of flat slack after
+its wire allowances, and 60 ps makes ``make budget`` fail.
 
 On the RTL of this state, ``make budget`` gives every unit-to-unit net at
-least 211.5 ps of flat slack after its wire allowances, and every unit segment
-at least 33.3 ps more than its synthesized delay (``tlr_lrsm`` from ``rx_bad``
-and ``rx_lost`` to ``lrsm_req``). The tightest nets lie on the path from the
-reset input through ``rx_retry_req``, ``rewind_pending`` and ``replay_pop``
-into the replay buffer.
+least 211.5 ps of flat slack after its wire allowances, and 11.5 ps after the
+margins as well. Every unit segment gets at least 52.1 ps more than its
+synthesized delay (``tlr_rrsm`` from ``rx_retry_req`` to ``rewind_pending``).
+The tightest nets lie on the path from the reset input through
+``rx_retry_req``, ``rewind_pending`` and ``replay_pop`` into the replay
+buffer, which crosses ``tlr_rx``, ``tlr_rrsm``, ``tlr_tx`` and ``tlr_rbuf``.
 
 The wire allowance of 60 ps is an estimate. The global-routed flat top (see
 Results) has at least 360 ps to spare on every path between units, which
@@ -187,7 +201,9 @@ column gives the port budget that a run used. A unit marked 30% was laid out
 with the earlier budget of 30% of the period on every port, without the hold
 margin, and on RTL before the init hold-off, which it shares with this state.
 A unit marked per port used ``syn/unit_budget.tcl`` and the 15 ps hold margin
-on the RTL of this state.
+on the RTL of this state. The four small units used the table of this state,
+with its segment margin, and ``tlr_rx`` used the table derived before the
+margin was added.
 
 .. list-table:: Laid-out designs
    :header-rows: 1
@@ -258,56 +274,56 @@ on the RTL of this state.
      - 5.1
      - 30%
    * - ``tlr_csr``
-     - 2,907
+     - 2,904
      - 368
      - 42%
-     - +74.0
-     - +59.4
-     - +142.5
-     - +39.4
+     - +89.0
+     - +60.1
+     - +157.4
+     - +41.5
      - 0
      - 0
      - 22
-     - 1.8
+     - 3.3
      - Per port
    * - ``tlr_lrsm``
-     - 352
+     - 351
      - 40
-     - 50%
-     - -1.2
-     - +31.3
-     - +89.5
-     - +26.9
+     - 49%
+     - +7.0
+     - +31.1
+     - +105.3
+     - +26.6
      - 0
      - 0
-     - 9
-     - 1.1
+     - 4
+     - 1.0
      - Per port
    * - ``tlr_rrsm``
-     - 695
+     - 696
      - 76
      - 44%
-     - +26.5
+     - +42.5
      - +44.3
-     - +114.1
-     - +31.9
+     - +130.3
+     - +31.7
      - 0
      - 0
-     - 10
+     - 5
      - 1.1
      - Per port
    * - ``tlr_init``
      - 613
      - 69
      - 46%
-     - +89.6
-     - +47.8
-     - +232.2
-     - +33.2
+     - +53.2
+     - +47.2
+     - +245.1
+     - +33.3
      - 0
      - 0
-     - 8
-     - 1.0
+     - 5
+     - 1.1
      - Per port
 
 Top-level layout
@@ -364,18 +380,19 @@ Units
 ~~~~~
 
 Every unit that was laid out is routed with no DRC violation and no unrouted
-net. ``tlr_rx`` and the four small units were laid out again with the budgets
-derived after the init hold-off was added. ``tlr_csr``, ``tlr_rrsm`` and ``tlr_init`` meet
-every slack target. ``tlr_lrsm`` misses setup at WC by 1.2 ps on its
-port-to-port path from ``rx_bad`` to ``lrsm_req``. The budget shares a path's
-slack among its units in proportion to their synthesized delay, so this short
-path gets little room for the buffers that layout adds, and the table derived
-again after the hold-off gave it a few picoseconds less than the table it met
-before (by 5.6 ps). The same path runs from a register of ``tlr_rx`` through
-``tlr_lrsm`` to ``tlr_tx`` in the flat top, where every path between units has
-at least 360 ps to spare at WC setup on its global routes. A fixed margin per
-unit segment, taken before the slack is shared, would remove this kind of miss
-and has not been tried.
+net. The four small units were laid out again on the table with the 50 ps
+segment margin, one at a time with two threads each, and all four meet every
+slack target.
+
+``tlr_lrsm`` now has +7.0 ps at WC setup on its port-to-port path from
+``rx_lost`` to ``lrsm_req``, where it missed by 1.2 ps on the table without
+the margin (``rx_bad`` goes through the same gates). The budget of that
+segment grew from 165.8 ps to 186.6 ps, but the layout used most of the extra
+room. The flow repairs timing only up to zero slack, so the path kept small
+port buffers, which take 61.4 ps of its 179.7 ps. ``tlr_init`` has 36.4 ps
+less setup slack at WC than before, on its path from ``tx_sel`` to the
+``timer`` register, because its budget from ``tx_sel`` is 28.5 ps shorter on
+the new table.
 
 ``tlr_rx`` was laid out again with its per-port budget and the hold margin,
 and meets every target. The hold miss of its earlier run (-0.7 ps at WC on
