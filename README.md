@@ -132,7 +132,8 @@ configuration and one SDC (`syn/unit.mk`, `syn/unit.sdc`), at 1,875 ps. The
 flat top is the run that times the paths between units with their wires. A
 unit port to another unit gets its maximum delay from `syn/unit_budget.tcl`,
 written by `make budget`, so that the unit segments of a path and a 60 ps
-allowance on each net between units add up to at most one period. A port to
+allowance on each net between units add up to at most one period. Every unit
+segment gets at least its synthesized delay plus 50 ps. A port to
 the top's own ports keeps 30% of the period, and every port has a minimum of
 20 ps, measured from the clock at a register of the design. The flow repairs
 hold to a margin of 15 ps in every design. `doc/layout.rst` describes the runs,
@@ -144,10 +145,10 @@ and `make pnr` prints the table (`scripts/pnr_table.py`).
 | `tlr_rx` | 32,280 | 4,856 | 42% | +12.3 | +10.5 | +88.8 | +14.9 | 0 | 0 | met | per port |
 | `tlr_rbuf` | 21,585 and 4 macros | 9,047 | 36% | +418 | +44 | +573 | +1 | 0 | 0 | met | 30% |
 | `tlr_tx` | 15,352 | 2,281 | 43% | +234 | +29 | +515 | +19 | 0 | 0 | met | 30% |
-| `tlr_csr` | 2,907 | 368 | 42% | +74.0 | +59.4 | +142.5 | +39.4 | 0 | 0 | met | per port |
-| `tlr_lrsm` | 352 | 40 | 50% | -1.2 | +31.3 | +89.5 | +26.9 | 0 | 0 | setup missed | per port |
-| `tlr_rrsm` | 695 | 76 | 44% | +26.5 | +44.3 | +114.1 | +31.9 | 0 | 0 | met | per port |
-| `tlr_init` | 613 | 69 | 46% | +89.6 | +47.8 | +232.2 | +33.2 | 0 | 0 | met | per port |
+| `tlr_csr` | 2,904 | 368 | 42% | +89.0 | +60.1 | +157.4 | +41.5 | 0 | 0 | met | per port |
+| `tlr_lrsm` | 351 | 40 | 49% | +7.0 | +31.1 | +105.3 | +26.6 | 0 | 0 | met | per port |
+| `tlr_rrsm` | 696 | 76 | 44% | +42.5 | +44.3 | +130.3 | +31.7 | 0 | 0 | met | per port |
+| `tlr_init` | 613 | 69 | 46% | +53.2 | +47.2 | +245.1 | +33.3 | 0 | 0 | met | per port |
 
 The `tlr_top` row is timed from its global routes (`TIMING_STAGE=grt`), on the
 RTL before the init hold-off, because its detailed routing took all of the
@@ -158,7 +159,8 @@ at BC hold, so the path from the receive verdict through `tlr_rrsm` into the
 head register of `tlr_tx` needs no repair in the RTL. The top's worst setup
 path is its own APB read path from `s_apb_paddr` to `s_apb_prdata`. The units
 marked per port were laid out on this state with `syn/unit_budget.tcl` and
-the 15 ps hold margin. The units marked 30% were laid out with the earlier
+the 15 ps hold margin. The four small units used the table with the 50 ps
+segment margin, and `tlr_rx` used the table derived before it. The units marked 30% were laid out with the earlier
 budget of 30% of the period on every port, without the hold margin, on RTL
 that they share with this state.
 
@@ -183,13 +185,11 @@ not done.
 - `tlr_rbuf` and `tlr_tx` have not been laid out with their per-port budgets,
   which are tighter than 30% of the period on some ports, or with the hold
   margin. Their rows are from earlier runs with 30% on every port.
-- The budget shares a path's slack among its units in proportion to their
-  synthesized delay, so a short port-to-port path gets a small margin for the
-  buffers and wires that layout adds. `tlr_lrsm` misses its budget at WC setup
-  by 1.2 ps on the path from `rx_bad` to `lrsm_req`, with the budgets derived
-  again after the init hold-off was added (it met the earlier table by 5.6 ps).
-  The path is a unit-to-unit path, and in the global-routed flat top every
-  such path has at least +360.8 ps at WC setup.
+- The 50 ps segment margin of the port budgets leaves 11.5 ps of flat slack
+  on the tightest path, from the reset input through `rx_retry_req`,
+  `rewind_pending` and `replay_pop` into `tlr_rbuf`. `tlr_rx`, `tlr_rbuf` and
+  `tlr_tx` have not been laid out on the table with the margin, which is
+  tighter than the one before on some of their ports.
 - `.ci/run` took 6,139 s on two cores, more than the 90 minutes aimed at
   for two cores, though inside CI's limit of 120 minutes. It was measured with
   layout runs on the machine's other six cores. `make mutants` took 3,697 s
@@ -262,6 +262,6 @@ not done.
 This state is not release 1.0. Lint, elab, test, coverage, formal and
 mutants pass in CI, `make gls` passes, and the tests, the models and the proofs
 have found no data corruption or hang. `make pnr` fails: the flat `tlr_top`
-is not routed, `tlr_lrsm` misses its per-port budget by 1.2 ps, and `tlr_rbuf`
-and `tlr_tx` have not been laid out with their per-port budgets. `tlr_rx` now
+is not routed, and `tlr_rbuf` and `tlr_tx` have not been laid out with their
+per-port budgets. `tlr_rx` now
 meets hold at both corners. Deadlock freedom (P7) is not proven.
