@@ -25,12 +25,8 @@ module tlr_fv_mark (
   localparam [3:0] TYPE_PROTOCOL = 4'h1;
   localparam OWED_W = 4;
   localparam [OWED_W-1:0] OWED_MAX = 4'd8;
-  localparam [2:0] LINK_ACTIVE = 3'd2;
   localparam [2:0] LINK_FATAL = 3'd4;
-  localparam [2:0] SRC_REPLAY = 3'd3;
   localparam [2:0] SRC_NEW = 3'd4;
-  localparam [11:0] REG_RETRY_TIMEOUT = 12'h008;
-  localparam [11:0] REG_INIT_TIMEOUT = 12'h00C;
   localparam [31:0] RETRY_TIMEOUT = 32'd16;
   localparam [31:0] INIT_TIMEOUT = 32'd48;
 
@@ -45,168 +41,55 @@ module tlr_fv_mark (
   wire done_a = retrain_req_a && retrain_done_a;
   wire done_b = retrain_req_b && retrain_done_b;
 
-  // Program short timeouts on both ends after reset
-  reg [2:0] apb_step_reg;
-  wire apb_busy = rst_n && apb_step_reg < 3'd4;
-  wire apb_access = apb_step_reg[0];
-  wire [11:0] apb_addr = apb_step_reg[1] ? REG_INIT_TIMEOUT : REG_RETRY_TIMEOUT;
-  wire [31:0] apb_data = apb_step_reg[1] ? INIT_TIMEOUT : RETRY_TIMEOUT;
-
-  always @(posedge clk) begin
-    if (!rst_n) apb_step_reg <= 3'd0;
-    else if (apb_busy) apb_step_reg <= apb_step_reg + 3'd1;
-  end
-
   // Offer flits, with the mark in byte 4 of the first beat of one of A's
-  reg [1:0] beat_a_reg;
-  reg [1:0] beat_b_reg;
   reg marked_reg;
-  wire tx_valid_a = offer_a || beat_a_reg != 2'd0;
-  wire tx_valid_b = offer_b || beat_b_reg != 2'd0;
-  wire tx_sof_a = beat_a_reg == 2'd0;
-  wire tx_sof_b = beat_b_reg == 2'd0;
-  wire tx_ready_a;
-  wire tx_ready_b;
-  wire take_a = tx_valid_a && tx_ready_a;
-  wire take_b = tx_valid_b && tx_ready_b;
-  wire accept_a = take_a && tx_sof_a;
+  wire tx_sof_a;
+  wire accept_a;
   wire mark_bit = tx_sof_a && mark_now && !marked_reg;
   wire mark_take = accept_a && mark_bit;
   wire [511:0] tx_data_a = {{(511 - MARK_BIT) {1'b0}}, mark_bit, {MARK_BIT{1'b0}}};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      beat_a_reg <= 2'd0;
-      beat_b_reg <= 2'd0;
-    end else begin
-      if (take_a) beat_a_reg <= beat_a_reg + 2'd1;
-      if (take_b) beat_b_reg <= beat_b_reg + 2'd1;
-    end
-  end
-
-  // Channels
-  wire [511:0] phy_tx_data_a;
-  wire [511:0] phy_tx_data_b;
-  wire phy_tx_sof_a;
-  wire phy_tx_sof_b;
-  wire phy_tx_valid_a;
-  wire phy_tx_valid_b;
-  wire [511:0] chan_data_ab;
-  wire [511:0] chan_data_ba;
-  wire chan_sof_ab;
-  wire chan_sof_ba;
-  wire chan_valid_ab;
-  wire chan_valid_ba;
-
-  tlr_fv_channel u_chan_ab (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_data  (phy_tx_data_a),
-      .in_sof   (phy_tx_sof_a),
-      .in_valid (phy_tx_valid_a && ready_a),
-      .drop     (drop_ab),
-      .corrupt  (corrupt_ab),
-      .out_data (chan_data_ab),
-      .out_sof  (chan_sof_ab),
-      .out_valid(chan_valid_ab)
-  );
-
-  tlr_fv_channel u_chan_ba (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_data  (phy_tx_data_b),
-      .in_sof   (phy_tx_sof_b),
-      .in_valid (phy_tx_valid_b && ready_b),
-      .drop     (drop_ba),
-      .corrupt  (corrupt_ba),
-      .out_data (chan_data_ba),
-      .out_sof  (chan_sof_ba),
-      .out_valid(chan_valid_ba)
-  );
-
-  // Link ends
-  wire [511:0] rx_data_a;
+  // Link ends and channels
   wire [511:0] rx_data_b;
-  wire rx_sof_a;
-  wire rx_sof_b;
-  wire rx_valid_a;
-  wire rx_valid_b;
+  wire deliver_b;
 
-  tlr_top #(
-      .SEQ_W (SEQ_W),
-      .WINDOW(WINDOW)
-  ) u_a (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_tx_data       (tx_data_a),
-      .s_tx_sof        (tx_sof_a),
-      .s_tx_valid      (tx_valid_a),
-      .s_tx_ready      (tx_ready_a),
-      .m_phy_tx_data   (phy_tx_data_a),
-      .m_phy_tx_sof    (phy_tx_sof_a),
-      .m_phy_tx_valid  (phy_tx_valid_a),
-      .m_phy_tx_ready  (ready_a),
-      .s_phy_rx_data   (chan_data_ba),
-      .s_phy_rx_sof    (chan_sof_ba),
-      .s_phy_rx_valid  (chan_valid_ba),
-      .m_rx_data       (rx_data_a),
-      .m_rx_sof        (rx_sof_a),
-      .m_rx_valid      (rx_valid_a),
-      .phy_link_up     (1'b1),
-      .phy_retrain_done(done_a),
-      .phy_retrain_req (retrain_req_a),
-      .s_apb_psel      (apb_busy),
-      .s_apb_penable   (apb_access),
-      .s_apb_pwrite    (1'b1),
-      .s_apb_paddr     (apb_addr),
-      .s_apb_pwdata    (apb_data),
-      .s_apb_pstrb     (4'hF),
-      .s_apb_pprot     (3'd0),
-      .s_apb_prdata    (),
-      .s_apb_pready    (),
-      .s_apb_pslverr   (),
-      .irq             ()
-  );
-
-  tlr_top #(
-      .SEQ_W (SEQ_W),
-      .WINDOW(WINDOW)
-  ) u_b (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_tx_data       (512'd0),
-      .s_tx_sof        (tx_sof_b),
-      .s_tx_valid      (tx_valid_b),
-      .s_tx_ready      (tx_ready_b),
-      .m_phy_tx_data   (phy_tx_data_b),
-      .m_phy_tx_sof    (phy_tx_sof_b),
-      .m_phy_tx_valid  (phy_tx_valid_b),
-      .m_phy_tx_ready  (ready_b),
-      .s_phy_rx_data   (chan_data_ab),
-      .s_phy_rx_sof    (chan_sof_ab),
-      .s_phy_rx_valid  (chan_valid_ab),
-      .m_rx_data       (rx_data_b),
-      .m_rx_sof        (rx_sof_b),
-      .m_rx_valid      (rx_valid_b),
-      .phy_link_up     (1'b1),
-      .phy_retrain_done(done_b),
-      .phy_retrain_req (retrain_req_b),
-      .s_apb_psel      (apb_busy),
-      .s_apb_penable   (apb_access),
-      .s_apb_pwrite    (1'b1),
-      .s_apb_paddr     (apb_addr),
-      .s_apb_pwdata    (apb_data),
-      .s_apb_pstrb     (4'hF),
-      .s_apb_pprot     (3'd0),
-      .s_apb_prdata    (),
-      .s_apb_pready    (),
-      .s_apb_pslverr   (),
-      .irq             ()
+  tlr_fv_two_end #(
+      .SEQ_W        (SEQ_W),
+      .WINDOW       (WINDOW),
+      .RETRY_TIMEOUT(RETRY_TIMEOUT),
+      .INIT_TIMEOUT (INIT_TIMEOUT)
+  ) u_ends (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .offer_a       (offer_a),
+      .offer_b       (offer_b),
+      .tx_data_a     (tx_data_a),
+      .tx_data_b     (512'd0),
+      .tx_sof_a      (tx_sof_a),
+      .tx_sof_b      (),
+      .accept_a      (accept_a),
+      .accept_b      (),
+      .accepted_a    (),
+      .accepted_b    (),
+      .ready_a       (ready_a),
+      .ready_b       (ready_b),
+      .drop_ab       (drop_ab),
+      .drop_ba       (drop_ba),
+      .corrupt_ab    (corrupt_ab),
+      .corrupt_ba    (corrupt_ba),
+      .retrain_done_a(done_a),
+      .retrain_done_b(done_b),
+      .retrain_req_a (retrain_req_a),
+      .retrain_req_b (retrain_req_b),
+      .rx_data_a     (),
+      .rx_data_b     (rx_data_b),
+      .deliver_a     (),
+      .deliver_b     (deliver_b)
   );
 
   // Note a fatal end, the one exception to delivery
   reg fatal_reg;
-  wire fatal_now = u_a.link_state == LINK_FATAL || u_b.link_state == LINK_FATAL;
+  wire fatal_now = u_ends.u_a.link_state == LINK_FATAL || u_ends.u_b.link_state == LINK_FATAL;
   wire fatal = fatal_reg || fatal_now;
 
   always @(posedge clk) begin
@@ -219,7 +102,6 @@ module tlr_fv_mark (
   reg [OWED_W-1:0] ahead_reg;
   reg mark_done_reg;
 
-  wire deliver_b = rx_valid_b && rx_sof_b;
   wire deliver_mark = deliver_b && rx_data_b[MARK_BIT];
   wire [OWED_W-1:0] owed_next = owed_reg + {{(OWED_W - 1) {1'b0}}, accept_a} -
       {{(OWED_W - 1) {1'b0}}, deliver_b};
@@ -260,22 +142,23 @@ module tlr_fv_mark (
   reg mark_retired_reg;
   reg [SEQ_W-1:0] mark_seq_reg;
 
-  wire [SEQ_W-1:0] a_wr = u_a.u_rbuf.wr_ptr_reg;
-  wire [SEQ_W-1:0] a_ack = u_a.u_rbuf.ack_ptr_reg;
-  wire [SEQ_W-1:0] b_exp = u_b.u_rx.expected_reg;
+  wire [SEQ_W-1:0] a_wr = u_ends.u_a.u_rbuf.wr_ptr_reg;
+  wire [SEQ_W-1:0] a_ack = u_ends.u_a.u_rbuf.ack_ptr_reg;
+  wire [SEQ_W-1:0] b_exp = u_ends.u_b.u_rx.expected_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       mark_numbered_reg <= 1'b0;
       mark_retired_reg <= 1'b0;
-    end else if (u_a.buf_wr_first) begin
-      if (u_a.buf_wr_data[MARK_BIT] && !mark_numbered_reg) mark_numbered_reg <= 1'b1;
+    end else if (u_ends.u_a.buf_wr_first) begin
+      if (u_ends.u_a.buf_wr_data[MARK_BIT] && !mark_numbered_reg) mark_numbered_reg <= 1'b1;
       if (mark_numbered_reg && a_wr == mark_seq_reg) mark_retired_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (u_a.buf_wr_first && u_a.buf_wr_data[MARK_BIT] && !mark_numbered_reg) mark_seq_reg <= a_wr;
+    if (u_ends.u_a.buf_wr_first && u_ends.u_a.buf_wr_data[MARK_BIT] && !mark_numbered_reg)
+      mark_seq_reg <= a_wr;
   end
 
   // Place a copy of one of A's flits by its number. Copies lag B's expected
@@ -328,33 +211,34 @@ module tlr_fv_mark (
   wire [COPIES-1:0] copy_valid;
   wire [SEQ_W-1:0] copy_seq[0:COPIES-1];
 
-  wire b_framing = u_b.u_rx.beat_reg != 2'd0;
-  wire b_in_first = u_b.u_rx.in_valid_reg && u_b.u_rx.in_sof_reg;
-  wire a_out_first = u_a.u_tx.out_valid_reg && u_a.u_tx.out_sof_reg;
-  wire a_head_first = u_a.u_tx.head_valid_reg && u_a.u_tx.head_beat_reg == 2'd0;
-  wire a_head_fresh_new = a_head_first && u_a.u_tx.head_fresh_reg && u_a.u_tx.head_src_reg == SRC_NEW;
-  wire a_skid_first = u_a.u_tx.skid_valid_reg && u_a.u_tx.skid_first_reg;
-  wire [1:0] a_fifo_rd = u_a.u_rbuf.u_fifo.rd_index_reg;
-  wire [2:0] a_fifo_count = u_a.u_rbuf.u_fifo.count_reg;
-  wire a_sram_first = u_a.u_rbuf.sram_valid_reg && u_a.u_rbuf.sram_sof_reg;
-  wire a_corr_first = u_a.u_rbuf.corr_valid_reg && u_a.u_rbuf.corr_sof_reg;
-  wire [39:0] a_sram_word = u_a.u_rbuf.u_sram.u_data_lo.rd_keep_reg;
+  wire b_framing = u_ends.u_b.u_rx.beat_reg != 2'd0;
+  wire b_in_first = u_ends.u_b.u_rx.in_valid_reg && u_ends.u_b.u_rx.in_sof_reg;
+  wire a_out_first = u_ends.u_a.u_tx.out_valid_reg && u_ends.u_a.u_tx.out_sof_reg;
+  wire a_head_first = u_ends.u_a.u_tx.head_valid_reg && u_ends.u_a.u_tx.head_beat_reg == 2'd0;
+  wire a_head_fresh_new = a_head_first && u_ends.u_a.u_tx.head_fresh_reg &&
+      u_ends.u_a.u_tx.head_src_reg == SRC_NEW;
+  wire a_skid_first = u_ends.u_a.u_tx.skid_valid_reg && u_ends.u_a.u_tx.skid_first_reg;
+  wire [1:0] a_fifo_rd = u_ends.u_a.u_rbuf.u_fifo.rd_index_reg;
+  wire [2:0] a_fifo_count = u_ends.u_a.u_rbuf.u_fifo.count_reg;
+  wire a_sram_first = u_ends.u_a.u_rbuf.sram_valid_reg && u_ends.u_a.u_rbuf.sram_sof_reg;
+  wire a_corr_first = u_ends.u_a.u_rbuf.corr_valid_reg && u_ends.u_a.u_rbuf.corr_sof_reg;
+  wire [39:0] a_sram_word = u_ends.u_a.u_rbuf.u_sram.u_data_lo.rd_keep_reg;
 
-  assign copy_valid[0] = b_framing && u_b.u_rx.hdr_protocol_reg;
-  assign copy_seq[0] = u_b.u_rx.hdr_seq_reg;
-  assign copy_valid[1] = b_in_first && u_b.u_rx.in_data_reg[3:0] == TYPE_PROTOCOL;
-  assign copy_seq[1] = u_b.u_rx.in_data_reg[7:4];
-  assign copy_valid[2] = a_out_first && u_a.u_tx.out_data_reg[3:0] == TYPE_PROTOCOL;
-  assign copy_seq[2] = u_a.u_tx.out_data_reg[7:4];
+  assign copy_valid[0] = b_framing && u_ends.u_b.u_rx.hdr_protocol_reg;
+  assign copy_seq[0] = u_ends.u_b.u_rx.hdr_seq_reg;
+  assign copy_valid[1] = b_in_first && u_ends.u_b.u_rx.in_data_reg[3:0] == TYPE_PROTOCOL;
+  assign copy_seq[1] = u_ends.u_b.u_rx.in_data_reg[7:4];
+  assign copy_valid[2] = a_out_first && u_ends.u_a.u_tx.out_data_reg[3:0] == TYPE_PROTOCOL;
+  assign copy_seq[2] = u_ends.u_a.u_tx.out_data_reg[7:4];
   assign copy_valid[3] = a_head_first && !a_head_fresh_new &&
-      u_a.u_tx.head_data_reg[3:0] == TYPE_PROTOCOL;
-  assign copy_seq[3] = u_a.u_tx.head_data_reg[7:4];
+      u_ends.u_a.u_tx.head_data_reg[3:0] == TYPE_PROTOCOL;
+  assign copy_seq[3] = u_ends.u_a.u_tx.head_data_reg[7:4];
 
   genvar entry;
   generate
     for (entry = 0; entry < 4; entry = entry + 1) begin : g_fifo
       wire [1:0] index = a_fifo_rd + entry;
-      wire [513:0] data = u_a.u_rbuf.u_fifo.mem_reg[index];
+      wire [513:0] data = u_ends.u_a.u_rbuf.u_fifo.mem_reg[index];
       assign copy_valid[4+entry] = entry < a_fifo_count && data[512] && data[3:0] == TYPE_PROTOCOL;
       assign copy_seq[4+entry] = data[7:4];
 
@@ -367,8 +251,8 @@ module tlr_fv_mark (
     end
   endgenerate
 
-  assign copy_valid[8] = a_corr_first && u_a.u_rbuf.corr_data_reg[3:0] == TYPE_PROTOCOL;
-  assign copy_seq[8] = u_a.u_rbuf.corr_data_reg[7:4];
+  assign copy_valid[8] = a_corr_first && u_ends.u_a.u_rbuf.corr_data_reg[3:0] == TYPE_PROTOCOL;
+  assign copy_seq[8] = u_ends.u_a.u_rbuf.corr_data_reg[7:4];
   assign copy_valid[9] = a_sram_first && a_sram_word[3:0] == TYPE_PROTOCOL;
   assign copy_seq[9] = a_sram_word[7:4];
 
@@ -392,7 +276,7 @@ module tlr_fv_mark (
   genvar word;
   generate
     for (word = 0; word < 4; word = word + 1) begin : g_word
-      wire [39:0] data = u_a.u_rbuf.u_sram.u_data_lo.mem[word];
+      wire [39:0] data = u_ends.u_a.u_rbuf.u_sram.u_data_lo.mem[word];
 
       always @(posedge clk) begin
         if (rst_n && !fatal) begin
@@ -405,44 +289,39 @@ module tlr_fv_mark (
 
   // Sum the flits owed to B by where they are
   wire [SEQ_W-1:0] b_owed_numbered = a_wr - b_exp;
-  wire b_out_first = u_b.u_rx.out_busy_reg && u_b.u_rx.out_beat_reg == 2'd0;
-  wire b_out_sof = u_b.u_rx.out_valid_reg && u_b.u_rx.out_sof_reg;
+  wire b_out_first = u_ends.u_b.u_rx.out_busy_reg && u_ends.u_b.u_rx.out_beat_reg == 2'd0;
+  wire b_out_sof = u_ends.u_b.u_rx.out_valid_reg && u_ends.u_b.u_rx.out_sof_reg;
   wire [OWED_W-1:0] a_pending = {3'd0, a_skid_first} + {3'd0, a_head_fresh_new};
   wire [OWED_W-1:0] b_leaving = {3'd0, b_out_first} + {3'd0, b_out_sof};
-  wire mark_in_skid = a_skid_first && u_a.u_tx.skid_data_reg[MARK_BIT];
-  wire mark_in_head = a_head_fresh_new && u_a.u_tx.head_data_reg[MARK_BIT];
+  wire mark_in_skid = a_skid_first && u_ends.u_a.u_tx.skid_data_reg[MARK_BIT];
+  wire mark_in_head = a_head_fresh_new && u_ends.u_a.u_tx.head_data_reg[MARK_BIT];
   wire [SEQ_W-1:0] mark_distance = mark_seq_reg - b_exp;
   wire mark_passed = !(mark_distance < b_owed_numbered);
-  wire [39:0] b_hold_first = u_b.u_rx.hold_reg[{u_b.u_rx.hold_wr_slot_reg, 2'd0}];
-  wire [39:0] b_out_hold = u_b.u_rx.hold_reg[{u_b.u_rx.out_slot_reg, 2'd0}];
+  wire [39:0] b_hold_first = u_ends.u_b.u_rx.hold_reg[{u_ends.u_b.u_rx.hold_wr_slot_reg, 2'd0}];
+  wire [39:0] b_out_hold = u_ends.u_b.u_rx.hold_reg[{u_ends.u_b.u_rx.out_slot_reg, 2'd0}];
 
   always @(posedge clk) begin
     if (rst_n) begin
       i_fatal : assert (!fatal_reg || fatal_now);
 
       // Programmed registers
-      i_apb : assert (apb_step_reg <= 3'd4);
-      if (apb_step_reg == 3'd4) begin
-        i_retry_timeout_a : assert (u_a.u_csr.retry_timeout_reg == RETRY_TIMEOUT[15:0]);
-        i_retry_timeout_b : assert (u_b.u_csr.retry_timeout_reg == RETRY_TIMEOUT[15:0]);
-        i_init_timeout_a : assert (u_a.u_csr.init_timeout_reg == INIT_TIMEOUT[19:0]);
-        i_init_timeout_b : assert (u_b.u_csr.init_timeout_reg == INIT_TIMEOUT[19:0]);
+      i_apb : assert (u_ends.apb_step_reg <= 3'd4);
+      if (u_ends.apb_step_reg == 3'd4) begin
+        i_retry_timeout_a : assert (u_ends.u_a.u_csr.retry_timeout_reg == RETRY_TIMEOUT[15:0]);
+        i_retry_timeout_b : assert (u_ends.u_b.u_csr.retry_timeout_reg == RETRY_TIMEOUT[15:0]);
+        i_init_timeout_a : assert (u_ends.u_a.u_csr.init_timeout_reg == INIT_TIMEOUT[19:0]);
+        i_init_timeout_b : assert (u_ends.u_b.u_csr.init_timeout_reg == INIT_TIMEOUT[19:0]);
       end
-      i_quiet_csr : assert (!u_a.link_reset && !u_b.link_reset && !u_a.inject_crc &&
-          !u_b.inject_crc && !u_a.inject_ecc_single && !u_a.inject_ecc_double &&
-          !u_b.inject_ecc_single && !u_b.inject_ecc_double);
-
-      // Link state
-      if (u_a.link_activate) i_activate_a : assert (u_a.link_state == LINK_ACTIVE || u_a.link_state == LINK_FATAL);
-      if (u_b.link_activate) i_activate_b : assert (u_b.link_state == LINK_ACTIVE || u_b.link_state == LINK_FATAL);
-      i_state_a : assert (u_a.link_state <= LINK_FATAL);
-      i_state_b : assert (u_b.link_state <= LINK_FATAL);
+      i_quiet_csr : assert (!u_ends.u_a.link_reset && !u_ends.u_b.link_reset &&
+          !u_ends.u_a.inject_crc && !u_ends.u_b.inject_crc &&
+          !u_ends.u_a.inject_ecc_single && !u_ends.u_a.inject_ecc_double &&
+          !u_ends.u_b.inject_ecc_single && !u_ends.u_b.inject_ecc_double);
 
       // Packer framing
-      i_frame_a : assert (u_a.u_tx.in_count_reg == beat_a_reg);
-      i_frame_b : assert (u_b.u_tx.in_count_reg == beat_b_reg);
-      if (u_a.u_tx.skid_valid_reg && !u_a.u_tx.skid_first_reg)
-        i_skid_body : assert (!u_a.u_tx.skid_data_reg[MARK_BIT]);
+      i_frame_a : assert (u_ends.u_a.u_tx.in_count_reg == u_ends.beat_a_reg);
+      i_frame_b : assert (u_ends.u_b.u_tx.in_count_reg == u_ends.beat_b_reg);
+      if (u_ends.u_a.u_tx.skid_valid_reg && !u_ends.u_a.u_tx.skid_first_reg)
+        i_skid_body : assert (!u_ends.u_a.u_tx.skid_data_reg[MARK_BIT]);
     end
   end
 
@@ -451,9 +330,9 @@ module tlr_fv_mark (
       // Window and far end's expected number
       i_window : assert (a_wr - a_ack <= 4'd4);
       i_window_pending : assert ({1'b0, a_wr - a_ack} + a_pending <= 5'd4);
-      if (u_a.u_tx.ready_reg && u_a.u_tx.in_count_reg == 2'd0)
+      if (u_ends.u_a.u_tx.ready_reg && u_ends.u_a.u_tx.in_count_reg == 2'd0)
         i_window_ready : assert ({1'b0, a_wr - a_ack} + a_pending < 5'd4);
-      i_window_full : assert (u_a.u_rbuf.window_full_reg == (a_wr - a_ack == 4'd4));
+      i_window_full : assert (u_ends.u_a.u_rbuf.window_full_reg == (a_wr - a_ack == 4'd4));
       i_expected : assert (b_exp - a_ack <= a_wr - a_ack);
 
       // Flits owed and the place of the mark
@@ -480,37 +359,42 @@ module tlr_fv_mark (
       end
 
       // Copies of A's flits
-      if (a_head_fresh_new) i_head_new : assert (u_a.u_tx.head_data_reg[3:0] == TYPE_PROTOCOL &&
-          u_a.u_tx.head_data_reg[7:4] == a_wr);
-      if (a_head_first && !a_head_fresh_new) i_head : assert (beat_ok(u_a.u_tx.head_data_reg[39:0]));
-      if (a_out_first) i_out : assert (beat_ok(u_a.u_tx.out_data_reg[39:0]));
-      if (b_in_first) i_in : assert (beat_ok(u_b.u_rx.in_data_reg[39:0]));
-      if (u_a.u_rbuf.sram_valid_reg) begin
-        i_sram_sof : assert (u_a.u_rbuf.sram_sof_reg == u_a.u_rbuf.u_sram.u_data_lo.rd_first_reg);
-        if (u_a.u_rbuf.sram_sof_reg) i_sram_word : assert (word_ok(a_sram_word));
+      if (a_head_fresh_new)
+        i_head_new : assert (u_ends.u_a.u_tx.head_data_reg[3:0] == TYPE_PROTOCOL &&
+            u_ends.u_a.u_tx.head_data_reg[7:4] == a_wr);
+      if (a_head_first && !a_head_fresh_new)
+        i_head : assert (beat_ok(u_ends.u_a.u_tx.head_data_reg[39:0]));
+      if (a_out_first) i_out : assert (beat_ok(u_ends.u_a.u_tx.out_data_reg[39:0]));
+      if (b_in_first) i_in : assert (beat_ok(u_ends.u_b.u_rx.in_data_reg[39:0]));
+      if (u_ends.u_a.u_rbuf.sram_valid_reg) begin
+        i_sram_sof : assert (u_ends.u_a.u_rbuf.sram_sof_reg ==
+            u_ends.u_a.u_rbuf.u_sram.u_data_lo.rd_first_reg);
+        if (u_ends.u_a.u_rbuf.sram_sof_reg) i_sram_word : assert (word_ok(a_sram_word));
       end
-      if (u_a.u_rbuf.corr_valid_reg) begin
-        i_corr : assert (u_a.u_rbuf.corr_sof_reg ? word_ok(u_a.u_rbuf.corr_data_reg[39:0]) :
-            u_a.u_rbuf.corr_data_reg[39:0] == 40'd0);
-        i_corr_clean : assert (!u_a.u_rbuf.corr_poison_reg);
+      if (u_ends.u_a.u_rbuf.corr_valid_reg) begin
+        i_corr : assert (u_ends.u_a.u_rbuf.corr_sof_reg ?
+            word_ok(u_ends.u_a.u_rbuf.corr_data_reg[39:0]) :
+            u_ends.u_a.u_rbuf.corr_data_reg[39:0] == 40'd0);
+        i_corr_clean : assert (!u_ends.u_a.u_rbuf.corr_poison_reg);
       end
-      i_fifo_fill : assert ({1'b0, a_fifo_count} + {3'd0, u_a.u_rbuf.sram_valid_reg} +
-          {3'd0, u_a.u_rbuf.corr_valid_reg} <= 4'd4);
+      i_fifo_fill : assert ({1'b0, a_fifo_count} + {3'd0, u_ends.u_a.u_rbuf.sram_valid_reg} +
+          {3'd0, u_ends.u_a.u_rbuf.corr_valid_reg} <= 4'd4);
 
       // Far end's framing, hold and delivery
-      if (b_framing && u_b.u_rx.hdr_protocol_reg) begin
-        i_frame_seq : assert (in_span(u_b.u_rx.hdr_seq_reg));
-        i_frame_order : assert (u_b.u_rx.hdr_in_order_reg == (u_b.u_rx.hdr_seq_reg == b_exp));
-        i_frame_hold : assert (b_hold_first[MARK_BIT] == is_mark(u_b.u_rx.hdr_seq_reg));
+      if (b_framing && u_ends.u_b.u_rx.hdr_protocol_reg) begin
+        i_frame_seq : assert (in_span(u_ends.u_b.u_rx.hdr_seq_reg));
+        i_frame_order : assert (u_ends.u_b.u_rx.hdr_in_order_reg ==
+            (u_ends.u_b.u_rx.hdr_seq_reg == b_exp));
+        i_frame_hold : assert (b_hold_first[MARK_BIT] == is_mark(u_ends.u_b.u_rx.hdr_seq_reg));
       end
-      if (u_b.u_rx.out_busy_reg) begin
-        i_out_slot : assert (u_b.u_rx.out_slot_reg != u_b.u_rx.hold_wr_slot_reg);
-        i_out_frame : assert (u_b.u_rx.beat_reg <= u_b.u_rx.out_beat_reg);
+      if (u_ends.u_b.u_rx.out_busy_reg) begin
+        i_out_slot : assert (u_ends.u_b.u_rx.out_slot_reg != u_ends.u_b.u_rx.hold_wr_slot_reg);
+        i_out_frame : assert (u_ends.u_b.u_rx.beat_reg <= u_ends.u_b.u_rx.out_beat_reg);
       end
       if (b_out_first) i_out_hold : assert (b_out_hold[MARK_BIT] == is_mark(b_exp - 4'd1));
       if (b_out_sof) begin
-        i_out_sof : assert (u_b.u_rx.out_busy_reg && u_b.u_rx.out_beat_reg == 2'd1);
-        i_out_data : assert (u_b.u_rx.out_data_reg[MARK_BIT] == is_mark(b_exp - 4'd1));
+        i_out_sof : assert (u_ends.u_b.u_rx.out_busy_reg && u_ends.u_b.u_rx.out_beat_reg == 2'd1);
+        i_out_data : assert (u_ends.u_b.u_rx.out_data_reg[MARK_BIT] == is_mark(b_exp - 4'd1));
       end
     end
   end
@@ -520,17 +404,19 @@ module tlr_fv_mark (
   wire [ACKS-1:0] ack_valid;
   wire [SEQ_W-1:0] ack_seq[0:ACKS-1];
 
-  assign ack_valid[0] = u_a.u_rx.ack_reg;
-  assign ack_seq[0] = u_a.u_rx.ack_seq_reg;
-  assign ack_valid[1] = u_a.u_rx.beat_reg != 2'd0 && u_a.u_rx.hdr_ack_valid_reg;
-  assign ack_seq[1] = u_a.u_rx.hdr_ack_reg;
-  assign ack_valid[2] = u_a.u_rx.in_valid_reg && u_a.u_rx.in_sof_reg && u_a.u_rx.in_data_reg[20];
-  assign ack_seq[2] = u_a.u_rx.in_data_reg[15:12];
-  assign ack_valid[3] = u_b.u_tx.out_valid_reg && u_b.u_tx.out_sof_reg && u_b.u_tx.out_data_reg[20];
-  assign ack_seq[3] = u_b.u_tx.out_data_reg[15:12];
-  assign ack_valid[4] = u_b.u_tx.head_valid_reg && u_b.u_tx.head_beat_reg == 2'd0 &&
-      u_b.u_tx.head_data_reg[20];
-  assign ack_seq[4] = u_b.u_tx.head_data_reg[15:12];
+  assign ack_valid[0] = u_ends.u_a.u_rx.ack_reg;
+  assign ack_seq[0] = u_ends.u_a.u_rx.ack_seq_reg;
+  assign ack_valid[1] = u_ends.u_a.u_rx.beat_reg != 2'd0 && u_ends.u_a.u_rx.hdr_ack_valid_reg;
+  assign ack_seq[1] = u_ends.u_a.u_rx.hdr_ack_reg;
+  assign ack_valid[2] = u_ends.u_a.u_rx.in_valid_reg && u_ends.u_a.u_rx.in_sof_reg &&
+      u_ends.u_a.u_rx.in_data_reg[20];
+  assign ack_seq[2] = u_ends.u_a.u_rx.in_data_reg[15:12];
+  assign ack_valid[3] = u_ends.u_b.u_tx.out_valid_reg && u_ends.u_b.u_tx.out_sof_reg &&
+      u_ends.u_b.u_tx.out_data_reg[20];
+  assign ack_seq[3] = u_ends.u_b.u_tx.out_data_reg[15:12];
+  assign ack_valid[4] = u_ends.u_b.u_tx.head_valid_reg && u_ends.u_b.u_tx.head_beat_reg == 2'd0 &&
+      u_ends.u_b.u_tx.head_data_reg[20];
+  assign ack_seq[4] = u_ends.u_b.u_tx.head_data_reg[15:12];
 
   // Keep every acknowledge between A's last one and B's expected number, in order
   generate
@@ -551,145 +437,13 @@ module tlr_fv_mark (
     end
   endgenerate
 
-  // Keep the payload zero outside the header and the mark, as the buffer
-  // model requires
+  // Keep the skid payloads zero outside the mark, as the buffer model requires
   localparam [511:0] MARK_MASK = 512'd1 << MARK_BIT;
 
-  generate
-    for (entry = 0; entry < 4; entry = entry + 1) begin : g_fifo_zero
-      always @(posedge clk) begin
-        if (rst_n) begin
-          i_fifo_high_a : assert (u_a.u_rbuf.u_fifo.mem_reg[entry][511:40] == 472'd0);
-          i_fifo_high_b : assert (u_b.u_rbuf.u_fifo.mem_reg[entry][511:40] == 472'd0);
-          i_ram_high_a : assert (u_a.u_rbuf.u_sram.u_data_hi.mem[entry] == 40'd0);
-          i_ram_high_b : assert (u_b.u_rbuf.u_sram.u_data_hi.mem[entry] == 40'd0);
-        end
-      end
-    end
-  endgenerate
-
   always @(posedge clk) begin
     if (rst_n) begin
-      i_skid_zero_a : assert ((u_a.u_tx.skid_data_reg & ~MARK_MASK) == 512'd0);
-      i_skid_zero_b : assert (u_b.u_tx.skid_data_reg == 512'd0);
-      i_head_high_a : assert (u_a.u_tx.head_data_reg[511:40] == 472'd0);
-      i_head_high_b : assert (u_b.u_tx.head_data_reg[511:40] == 472'd0);
-      if (u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == SRC_NEW && u_a.u_tx.head_beat_reg != 2'd0)
-        i_head_body_a : assert (u_a.u_tx.head_data_reg[39:0] == 40'd0);
-      if (u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == SRC_NEW && u_b.u_tx.head_beat_reg != 2'd0)
-        i_head_body_b : assert (u_b.u_tx.head_data_reg[39:0] == 40'd0);
-      i_ram_read_high_a : assert (u_a.u_rbuf.u_sram.u_data_hi.rd_keep_reg == 40'd0);
-      i_ram_read_high_b : assert (u_b.u_rbuf.u_sram.u_data_hi.rd_keep_reg == 40'd0);
-      i_corr_high_a : assert (u_a.u_rbuf.corr_data_reg[511:40] == 472'd0);
-      i_corr_high_b : assert (u_b.u_rbuf.corr_data_reg[511:40] == 472'd0);
-      if (!u_b.u_rbuf.corr_sof_reg) i_corr_body_b : assert (u_b.u_rbuf.corr_data_reg[39:0] == 40'd0);
-      if (!u_a.u_rbuf.corr_sof_reg) i_corr_body_a : assert (u_a.u_rbuf.corr_data_reg[39:0] == 40'd0);
-      if (u_a.u_rbuf.sram_valid_reg) i_sram_first_a : assert (u_a.u_rbuf.sram_sof_reg == u_a.u_rbuf.u_sram.u_data_lo.rd_first_reg);
-      if (u_b.u_rbuf.sram_valid_reg) i_sram_first_b : assert (u_b.u_rbuf.sram_sof_reg == u_b.u_rbuf.u_sram.u_data_lo.rd_first_reg);
-    end
-  end
-
-  // Keep end A's replay stream in step with its flit beats
-  wire a_replay_head = u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == SRC_REPLAY &&
-      u_a.u_tx.head_beat_reg != 2'd3;
-  wire [1:0] a_stream_beat = a_replay_head ? u_a.u_tx.head_beat_reg + 2'd1 : 2'd0;
-  wire [2:0] a_stream_count = u_a.u_rbuf.u_fifo.count_reg;
-  wire [1:0] a_corr_beat = a_stream_beat + a_stream_count[1:0];
-  wire [1:0] a_sram_beat = a_corr_beat + {1'b0, u_a.u_rbuf.corr_valid_reg};
-  wire [1:0] a_issue_beat = a_sram_beat + {1'b0, u_a.u_rbuf.sram_valid_reg};
-  wire a_stream_live = u_a.link_state == LINK_ACTIVE && !u_a.rewind_pending;
-
-  generate
-    for (entry = 0; entry < 4; entry = entry + 1) begin : g_a_stream
-      wire [1:0] index = u_a.u_rbuf.u_fifo.rd_index_reg + entry;
-      wire [1:0] beat = a_stream_beat + entry;
-
-      always @(posedge clk) begin
-        if (rst_n && a_stream_live && entry < a_stream_count) begin
-          i_a_stream_fifo : assert (u_a.u_rbuf.u_fifo.mem_reg[index][512] == (beat == 2'd0));
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      i_a_stream_fill : assert (a_stream_count <= 3'd4);
-      i_a_fifo_index : assert (u_a.u_rbuf.u_fifo.wr_index_reg ==
-          u_a.u_rbuf.u_fifo.rd_index_reg + a_stream_count[1:0]);
-      if (a_stream_live) begin
-        i_a_stream_issue : assert (u_a.u_rbuf.rd_beat_reg == a_issue_beat);
-        if (u_a.u_rbuf.corr_valid_reg)
-          i_a_stream_corr : assert (u_a.u_rbuf.corr_sof_reg == (a_corr_beat == 2'd0));
-        if (u_a.u_rbuf.sram_valid_reg)
-          i_a_stream_sram : assert (u_a.u_rbuf.sram_sof_reg == (a_sram_beat == 2'd0));
-      end
-    end
-  end
-
-  // Keep end B's replay stream in step with its flit beats
-  wire b_replay_head = u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == SRC_REPLAY &&
-      u_b.u_tx.head_beat_reg != 2'd3;
-  wire [1:0] b_stream_beat = b_replay_head ? u_b.u_tx.head_beat_reg + 2'd1 : 2'd0;
-  wire [2:0] b_stream_count = u_b.u_rbuf.u_fifo.count_reg;
-  wire [1:0] b_corr_beat = b_stream_beat + b_stream_count[1:0];
-  wire [1:0] b_sram_beat = b_corr_beat + {1'b0, u_b.u_rbuf.corr_valid_reg};
-  wire [1:0] b_issue_beat = b_sram_beat + {1'b0, u_b.u_rbuf.sram_valid_reg};
-  wire b_stream_live = u_b.link_state == LINK_ACTIVE && !u_b.rewind_pending;
-
-  generate
-    for (entry = 0; entry < 4; entry = entry + 1) begin : g_b_stream
-      wire [1:0] index = u_b.u_rbuf.u_fifo.rd_index_reg + entry;
-      wire [1:0] beat = b_stream_beat + entry;
-
-      always @(posedge clk) begin
-        if (rst_n && b_stream_live && entry < b_stream_count) begin
-          i_b_stream_fifo : assert (u_b.u_rbuf.u_fifo.mem_reg[index][512] == (beat == 2'd0));
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      i_b_stream_fill : assert (b_stream_count <= 3'd4);
-      i_b_fifo_index : assert (u_b.u_rbuf.u_fifo.wr_index_reg ==
-          u_b.u_rbuf.u_fifo.rd_index_reg + b_stream_count[1:0]);
-      if (b_stream_live) begin
-        i_b_stream_issue : assert (u_b.u_rbuf.rd_beat_reg == b_issue_beat);
-        if (u_b.u_rbuf.corr_valid_reg)
-          i_b_stream_corr : assert (u_b.u_rbuf.corr_sof_reg == (b_corr_beat == 2'd0));
-        if (u_b.u_rbuf.sram_valid_reg)
-          i_b_stream_sram : assert (u_b.u_rbuf.sram_sof_reg == (b_sram_beat == 2'd0));
-      end
-    end
-  end
-
-  // Keep end A's packer beats in step with the flit in its head
-  wire a_new_open = u_a.u_tx.head_valid_reg && u_a.u_tx.head_src_reg == SRC_NEW &&
-      u_a.u_tx.head_beat_reg != 2'd3;
-  wire [1:0] a_new_beat = a_new_open ? u_a.u_tx.head_beat_reg + 2'd1 : 2'd0;
-
-  always @(posedge clk) begin
-    if (rst_n && u_a.link_state != LINK_FATAL) begin
-      i_a_packer_count : assert (u_a.u_tx.in_count_reg ==
-          a_new_beat + {1'b0, u_a.u_tx.skid_valid_reg});
-      if (u_a.u_tx.skid_valid_reg)
-        i_a_packer_skid : assert (u_a.u_tx.skid_first_reg == (a_new_beat == 2'd0));
-    end
-  end
-
-  // Keep end B's packer beats in step with the flit in its head
-  wire b_new_open = u_b.u_tx.head_valid_reg && u_b.u_tx.head_src_reg == SRC_NEW &&
-      u_b.u_tx.head_beat_reg != 2'd3;
-  wire [1:0] b_new_beat = b_new_open ? u_b.u_tx.head_beat_reg + 2'd1 : 2'd0;
-
-  always @(posedge clk) begin
-    if (rst_n && u_b.link_state != LINK_FATAL) begin
-      i_b_packer_count : assert (u_b.u_tx.in_count_reg ==
-          b_new_beat + {1'b0, u_b.u_tx.skid_valid_reg});
-      if (u_b.u_tx.skid_valid_reg)
-        i_b_packer_skid : assert (u_b.u_tx.skid_first_reg == (b_new_beat == 2'd0));
+      i_skid_zero_a : assert ((u_ends.u_a.u_tx.skid_data_reg & ~MARK_MASK) == 512'd0);
+      i_skid_zero_b : assert (u_ends.u_b.u_tx.skid_data_reg == 512'd0);
     end
   end
 
@@ -698,7 +452,7 @@ module tlr_fv_mark (
   reg [4:0] numbered_reg;
   reg late_reg;
   reg replayed_reg;
-  wire numbered_now = u_a.buf_wr_first;
+  wire numbered_now = u_ends.u_a.buf_wr_first;
   wire wrapped = numbered_reg > 5'd16;
 
   always @(posedge clk) begin
@@ -709,7 +463,7 @@ module tlr_fv_mark (
     end else begin
       if (numbered_now && numbered_reg != 5'd31) numbered_reg <= numbered_reg + 5'd1;
       if (mark_take && wrapped) late_reg <= 1'b1;
-      if (u_a.rewind && late_reg) replayed_reg <= 1'b1;
+      if (u_ends.u_a.rewind && late_reg) replayed_reg <= 1'b1;
     end
   end
 
