@@ -50,11 +50,11 @@ module tlr_fv_deep #(
   // keep it quiet for good. Inputs are gated rather than assumed, so that the
   // quiet cycles see constants.
   reg quiet_reg;
-  reg [7:0] delivered_b_reg;
+  wire [7:0] delivered_b;
 
   wire ended = FAULT_CYCLES != 0 && cycle_reg >= FAULT_CYCLES;
   wire quiet = rst_n && (quiet_reg || quiet_now || ended);
-  wire failing = !quiet && delivered_b_reg >= FAULTS_FROM;
+  wire failing = !quiet && delivered_b >= FAULTS_FROM;
 
   always @(posedge clk) begin
     if (!rst_n) quiet_reg <= 1'b0;
@@ -83,6 +83,7 @@ module tlr_fv_deep #(
   wire [511:0] rx_data_b;
   wire deliver_a;
   wire deliver_b;
+  wire [7:0] delivered_a;
 
   tlr_fv_two_end #(
       .SEQ_W (SEQ_W),
@@ -113,7 +114,9 @@ module tlr_fv_deep #(
       .rx_data_a     (rx_data_a),
       .rx_data_b     (rx_data_b),
       .deliver_a     (deliver_a),
-      .deliver_b     (deliver_b)
+      .deliver_b     (deliver_b),
+      .delivered_a   (delivered_a),
+      .delivered_b   (delivered_b)
   );
 
   wire [2:0] state_a = u_ends.u_a.link_state;
@@ -122,26 +125,13 @@ module tlr_fv_deep #(
   wire injecting = u_ends.u_a.inject_ecc_single || u_ends.u_a.inject_ecc_double ||
       u_ends.u_b.inject_ecc_single || u_ends.u_b.inject_ecc_double;
 
-  // Count deliveries
-  reg [7:0] delivered_a_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      delivered_a_reg <= 8'd0;
-      delivered_b_reg <= 8'd0;
-    end else begin
-      if (deliver_a) delivered_a_reg <= delivered_a_reg + 8'd1;
-      if (deliver_b) delivered_b_reg <= delivered_b_reg + 8'd1;
-    end
-  end
-
   // Check each delivery for its tag, type and number
-  wire [7:0] pending_a = accepted_a - delivered_b_reg;
-  wire [7:0] pending_b = accepted_b - delivered_a_reg;
-  wire order_ab = rx_data_b[39:32] == delivered_b_reg && rx_data_b[3:0] == TYPE_PROTOCOL &&
-      rx_data_b[4+:SEQ_W] == delivered_b_reg[SEQ_W-1:0] && pending_a != 8'd0;
-  wire order_ba = rx_data_a[39:32] == delivered_a_reg && rx_data_a[3:0] == TYPE_PROTOCOL &&
-      rx_data_a[4+:SEQ_W] == delivered_a_reg[SEQ_W-1:0] && pending_b != 8'd0;
+  wire [7:0] pending_a = accepted_a - delivered_b;
+  wire [7:0] pending_b = accepted_b - delivered_a;
+  wire order_ab = rx_data_b[39:32] == delivered_b && rx_data_b[3:0] == TYPE_PROTOCOL &&
+      rx_data_b[4+:SEQ_W] == delivered_b[SEQ_W-1:0] && pending_a != 8'd0;
+  wire order_ba = rx_data_a[39:32] == delivered_a && rx_data_a[3:0] == TYPE_PROTOCOL &&
+      rx_data_a[4+:SEQ_W] == delivered_a[SEQ_W-1:0] && pending_b != 8'd0;
 
   // Time the oldest flit owed to each end in quiet cycles. The count starts
   // at the later of the first quiet cycle, the flit's acceptance and the
@@ -186,14 +176,14 @@ module tlr_fv_deep #(
       asked_after_wrap_reg  <= 1'b0;
       replay_after_wrap_reg <= 1'b0;
     end else begin
-      if (asked_a && delivered_b_reg >= 8'd16 && pending_a != 8'd0) asked_after_wrap_reg <= 1'b1;
+      if (asked_a && delivered_b >= 8'd16 && pending_a != 8'd0) asked_after_wrap_reg <= 1'b1;
       if (asked_after_wrap_reg && replay_a) replay_after_wrap_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (rst_n && !fatal) begin
-      w_wrap_delivery : assert (!(deliver_b && delivered_b_reg == 8'd16));
+      w_wrap_delivery : assert (!(deliver_b && delivered_b == 8'd16));
       w_wrap_retry : assert (!(deliver_b && replay_after_wrap_reg));
     end
   end

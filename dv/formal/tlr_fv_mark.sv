@@ -84,7 +84,9 @@ module tlr_fv_mark (
       .rx_data_a     (),
       .rx_data_b     (rx_data_b),
       .deliver_a     (),
-      .deliver_b     (deliver_b)
+      .deliver_b     (deliver_b),
+      .delivered_a   (),
+      .delivered_b   ()
   );
 
   // Note a fatal end, the one exception to delivery

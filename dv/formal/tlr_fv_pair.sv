@@ -70,6 +70,8 @@ module tlr_fv_pair (
   wire [511:0] rx_data_b;
   wire deliver_a;
   wire deliver_b;
+  wire [7:0] delivered_a;
+  wire [7:0] delivered_b;
 
   tlr_fv_two_end #(
       .SEQ_W (SEQ_W),
@@ -100,7 +102,9 @@ module tlr_fv_pair (
       .rx_data_a     (rx_data_a),
       .rx_data_b     (rx_data_b),
       .deliver_a     (deliver_a),
-      .deliver_b     (deliver_b)
+      .deliver_b     (deliver_b),
+      .delivered_a   (delivered_a),
+      .delivered_b   (delivered_b)
   );
 
   // Note a fatal end, the one exception to delivery
@@ -115,23 +119,14 @@ module tlr_fv_pair (
 
   wire fatal = fatal_reg || state_a == LINK_FATAL || state_b == LINK_FATAL;
 
-  // Count deliveries and stamp acceptances in quiet cycles
-  reg [7:0] delivered_a_reg;
-  reg [7:0] delivered_b_reg;
+  // Stamp acceptances in quiet cycles
   reg [7:0] quiet_time_reg;
   reg [7:0] stamp_a_reg[0:15];
   reg [7:0] stamp_b_reg[0:15];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      delivered_a_reg <= 8'd0;
-      delivered_b_reg <= 8'd0;
-      quiet_time_reg <= 8'd0;
-    end else begin
-      if (deliver_a) delivered_a_reg <= delivered_a_reg + 8'd1;
-      if (deliver_b) delivered_b_reg <= delivered_b_reg + 8'd1;
-      if (quiet && quiet_time_reg != 8'hFF) quiet_time_reg <= quiet_time_reg + 8'd1;
-    end
+    if (!rst_n) quiet_time_reg <= 8'd0;
+    else if (quiet && quiet_time_reg != 8'hFF) quiet_time_reg <= quiet_time_reg + 8'd1;
   end
 
   always @(posedge clk) begin
@@ -140,22 +135,22 @@ module tlr_fv_pair (
   end
 
   // Deliver each accepted flit once, in order, with its own tag and number
-  wire [7:0] pending_a = accepted_a - delivered_b_reg;
-  wire [7:0] pending_b = accepted_b - delivered_a_reg;
-  wire order_ab = rx_data_b[39:32] == delivered_b_reg && rx_data_b[3:0] == TYPE_PROTOCOL &&
-      rx_data_b[4+:SEQ_W] == delivered_b_reg[SEQ_W-1:0] && pending_a != 8'd0;
-  wire order_ba = rx_data_a[39:32] == delivered_a_reg && rx_data_a[3:0] == TYPE_PROTOCOL &&
-      rx_data_a[4+:SEQ_W] == delivered_a_reg[SEQ_W-1:0] && pending_b != 8'd0;
+  wire [7:0] pending_a = accepted_a - delivered_b;
+  wire [7:0] pending_b = accepted_b - delivered_a;
+  wire order_ab = rx_data_b[39:32] == delivered_b && rx_data_b[3:0] == TYPE_PROTOCOL &&
+      rx_data_b[4+:SEQ_W] == delivered_b[SEQ_W-1:0] && pending_a != 8'd0;
+  wire order_ba = rx_data_a[39:32] == delivered_a && rx_data_a[3:0] == TYPE_PROTOCOL &&
+      rx_data_a[4+:SEQ_W] == delivered_a[SEQ_W-1:0] && pending_b != 8'd0;
 
   // Free a buffer entry only after the far end delivered it
   wire [SEQ_W-1:0] unacked_a = u_ends.u_a.wr_ptr - u_ends.u_a.ack_ptr;
   wire [SEQ_W-1:0] unacked_b = u_ends.u_b.wr_ptr - u_ends.u_b.ack_ptr;
-  wire [SEQ_W-1:0] undelivered_a = u_ends.u_a.wr_ptr - delivered_b_reg[SEQ_W-1:0];
-  wire [SEQ_W-1:0] undelivered_b = u_ends.u_b.wr_ptr - delivered_a_reg[SEQ_W-1:0];
+  wire [SEQ_W-1:0] undelivered_a = u_ends.u_a.wr_ptr - delivered_b[SEQ_W-1:0];
+  wire [SEQ_W-1:0] undelivered_b = u_ends.u_b.wr_ptr - delivered_a[SEQ_W-1:0];
 
   // Age of the oldest flit still owed in quiet cycles
-  wire [7:0] age_a = quiet_time_reg - stamp_a_reg[delivered_b_reg[3:0]];
-  wire [7:0] age_b = quiet_time_reg - stamp_b_reg[delivered_a_reg[3:0]];
+  wire [7:0] age_a = quiet_time_reg - stamp_a_reg[delivered_b[3:0]];
+  wire [7:0] age_b = quiet_time_reg - stamp_b_reg[delivered_a[3:0]];
 
   always @(posedge clk) begin
     if (rst_n && !fatal) begin
@@ -179,7 +174,7 @@ module tlr_fv_pair (
 
   always @(posedge clk) begin
     if (rst_n && !fatal) begin
-      w_delivery_both_ways : assert (!(deliver_b && delivered_a_reg != 8'd0));
+      w_delivery_both_ways : assert (!(deliver_b && delivered_a != 8'd0));
       w_delivery_after_retry : assert (!(deliver_b && recovered_reg));
     end
   end

@@ -81,6 +81,8 @@ module tlr_fv_quiet #(
   wire [511:0] rx_data_b;
   wire deliver_a;
   wire deliver_b;
+  wire [7:0] delivered_a;
+  wire [7:0] delivered_b;
 
   tlr_fv_two_end #(
       .SEQ_W (SEQ_W),
@@ -111,29 +113,22 @@ module tlr_fv_quiet #(
       .rx_data_a     (rx_data_a),
       .rx_data_b     (rx_data_b),
       .deliver_a     (deliver_a),
-      .deliver_b     (deliver_b)
+      .deliver_b     (deliver_b),
+      .delivered_a   (delivered_a),
+      .delivered_b   (delivered_b)
   );
 
   assign state_a = u_ends.u_a.link_state;
   assign state_b = u_ends.u_b.link_state;
 
-  // Count deliveries and stamp acceptances in quiet cycles
-  reg [7:0] delivered_a_reg;
-  reg [7:0] delivered_b_reg;
+  // Stamp acceptances in quiet cycles
   reg [7:0] quiet_time_reg;
   reg [7:0] stamp_a_reg[0:15];
   reg [7:0] stamp_b_reg[0:15];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      delivered_a_reg <= 8'd0;
-      delivered_b_reg <= 8'd0;
-      quiet_time_reg <= 8'd0;
-    end else begin
-      if (deliver_a) delivered_a_reg <= delivered_a_reg + 8'd1;
-      if (deliver_b) delivered_b_reg <= delivered_b_reg + 8'd1;
-      if (quiet && quiet_time_reg != 8'hFF) quiet_time_reg <= quiet_time_reg + 8'd1;
-    end
+    if (!rst_n) quiet_time_reg <= 8'd0;
+    else if (quiet && quiet_time_reg != 8'hFF) quiet_time_reg <= quiet_time_reg + 8'd1;
   end
 
   always @(posedge clk) begin
@@ -143,14 +138,14 @@ module tlr_fv_quiet #(
 
   // Count the flits still owed to each far end, and check that each delivery
   // is the next one owed, so that the count stands for the oldest flit
-  wire [7:0] pending_a = accepted_a - delivered_b_reg;
-  wire [7:0] pending_b = accepted_b - delivered_a_reg;
-  wire next_ab = rx_data_b[4+:SEQ_W] == delivered_b_reg[SEQ_W-1:0] && pending_a != 8'd0;
-  wire next_ba = rx_data_a[4+:SEQ_W] == delivered_a_reg[SEQ_W-1:0] && pending_b != 8'd0;
+  wire [7:0] pending_a = accepted_a - delivered_b;
+  wire [7:0] pending_b = accepted_b - delivered_a;
+  wire next_ab = rx_data_b[4+:SEQ_W] == delivered_b[SEQ_W-1:0] && pending_a != 8'd0;
+  wire next_ba = rx_data_a[4+:SEQ_W] == delivered_a[SEQ_W-1:0] && pending_b != 8'd0;
 
   // Age of the oldest flit still owed in quiet cycles
-  wire [7:0] age_a = quiet_time_reg - stamp_a_reg[delivered_b_reg[3:0]];
-  wire [7:0] age_b = quiet_time_reg - stamp_b_reg[delivered_a_reg[3:0]];
+  wire [7:0] age_a = quiet_time_reg - stamp_a_reg[delivered_b[3:0]];
+  wire [7:0] age_b = quiet_time_reg - stamp_b_reg[delivered_a[3:0]];
 
   wire fatal = state_a == LINK_FATAL || state_b == LINK_FATAL;
   wire injecting = u_ends.u_a.inject_ecc_single || u_ends.u_a.inject_ecc_double ||
@@ -188,7 +183,7 @@ module tlr_fv_quiet #(
   always @(posedge clk) begin
     if (rst_n) begin
       w_late_delivery : assert (!(deliver_b && missed_b_reg &&
-          delivered_b_reg < accepted_failing_a_reg));
+          delivered_b < accepted_failing_a_reg));
     end
   end
 

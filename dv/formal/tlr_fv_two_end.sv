@@ -37,7 +37,9 @@ module tlr_fv_two_end #(
     output wire [511:0] rx_data_a,
     output wire [511:0] rx_data_b,
     output wire         deliver_a,
-    output wire         deliver_b
+    output wire         deliver_b,
+    output wire [  7:0] delivered_a,
+    output wire [  7:0] delivered_b
 );
 
   localparam [11:0] REG_RETRY_TIMEOUT = 12'h008;
@@ -206,7 +208,23 @@ module tlr_fv_two_end #(
       .irq             ()
   );
 
+  // Count deliveries
+  reg [7:0] delivered_a_reg;
+  reg [7:0] delivered_b_reg;
+
   assign deliver_a = rx_valid_a && rx_sof_a;
   assign deliver_b = rx_valid_b && rx_sof_b;
+  assign delivered_a = delivered_a_reg;
+  assign delivered_b = delivered_b_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delivered_a_reg <= 8'd0;
+      delivered_b_reg <= 8'd0;
+    end else begin
+      if (deliver_a) delivered_a_reg <= delivered_a_reg + 8'd1;
+      if (deliver_b) delivered_b_reg <= delivered_b_reg + 8'd1;
+    end
+  end
 
 endmodule
