@@ -16,6 +16,16 @@ as long as the solver chooses and lets both packers offer flits. The
 marked-flit harness holds the same pair with the same models and proves P1
 without a depth bound. The other harnesses use every RTL unit as it is.
 
+The pair, quiet, deep and marked-flit harnesses build their ends from one
+module, ``tlr_fv_two_end``. It holds the two ``tlr_top`` instances, the channel
+of each direction, the APB programming, and the counts of packer beats,
+accepted flits and deliveries. Each harness drives the packers' offers and
+payloads, the faults, the PHY stalls and the retrain answers, gated as its
+environment requires. The marked-flit harness also binds ``tlr_fv_mark_end``
+to both ``tlr_top`` instances. That checker holds the invariants that name one
+end only, such as the replay stream and packer beat counts and the zero
+payload bits.
+
 Every property except P7 is also written as concurrent SVA and runs in every
 simulation of ``make test``. ``dv/checkers/tlr_props_sva.sv`` is bound to ``tlr_top`` and
 ``dv/checkers/tlr_pair_props_sva.sv`` is bound to the testbench, where both ends
@@ -364,12 +374,9 @@ tasks: 900 s, and 600 s for ``mark_prove``.
      - 48
 
 The deep tasks below were measured with ``make formal-deep FORMAL_JOBS=1`` on
-the RTL before the init hold-off, which took 1,014 s in all. The hold-off
-starts only on a link reset, which no harness makes, so it changes nothing
-that these tasks see. They were not run again on this state. Other work shared the 8-core
-machine, including the ``deep_early`` run beside it, so processor
-time is given beside wall time. An earlier run of the same tasks under a heavier
-load took 1,506 s, with 1,136 s for ``deep_bmc``.
+this state, which took 1,443 s in all. Other work shared the 8-core machine at
+a load average of about 13, including another SymbiYosys run beside it, so
+processor time is given beside wall time and the times vary from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -384,20 +391,20 @@ load took 1,506 s, with 1,136 s for ``deep_bmc``.
      - bounded
      - 60
      - PASS
-     - 732
-     - 720
+     - 1,103
+     - 1,041
    * - ``deep_retry``
      - reach
      - 134
      - REACHED (step 130)
-     - 211
-     - 205
+     - 249
+     - 246
    * - ``deep_wrap``
      - reach
      - 116
      - REACHED (step 112)
-     - 71
-     - 69
+     - 91
+     - 90
 
 The two unbounded attempts at P7 were run by hand with ``sby -f`` on
 ``tlr_fv_deep.sby``, one job each, beside other runs.

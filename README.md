@@ -105,7 +105,7 @@ fails a test that misses one.
 | Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (308 of 308 arms) | `make coverage` |
 | Cover points of the test plan | all hit | 85 of 85 | `make coverage` |
 | Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 13 of 13 tasks pass in 771 s on two cores: P1 proved by induction (marked flit, A to B) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, and five witness tasks reached, one of them a delivery after a wrap and a replay | `make formal` |
-| Deep proofs | every task passes | 3 of 3 pass in 1,014 s on one job: P1 bounded at 60 cycles with both packers and faults from reset, witnesses of a delivery after a wrap and of a retry across one. P7 (deadlock freedom) not proven | `make formal-deep` |
+| Deep proofs | every task passes | 3 of 3 pass in 1,443 s on one job: P1 bounded at 60 cycles with both packers and faults from reset, witnesses of a delivery after a wrap and of a retry across one. P7 (deadlock freedom) not proven | `make formal-deep` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 3,697 s on two cores. M32, the row for the sequence wrap, is killed by `err_both_directions`, and no proof kills it | `make mutants` |
 | Cells after synthesis, ASAP7 | none set | 64,701 (64,697 standard cells, 4 macros) | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +273.6 ps | `make synth` |
