@@ -143,8 +143,8 @@ period, that B finds missing in the quiet period and that B delivers from A's
 replay at step 46.
 
 The quiet tasks run ``abc scorr; dc2; bmc3 -c``. ABC first merges the
-registers that are equivalent in every reachable state, which leaves 737 of the
-4,659 register bits, and then unrolls with the CaDiCaL solver.
+registers that are equivalent in every reachable state, which leaves 734 of the
+4,685 register bits, and then unrolls with the CaDiCaL solver.
 
 The longest wait found is 44 cycles, so the bound of 48 has a margin of 4
 cycles. These runs used an earlier form of the task, with a tag in each payload
