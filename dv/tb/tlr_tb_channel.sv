@@ -49,8 +49,8 @@ module tlr_tb_channel #(
   int corrupt_count = 0;
   int drop_type = -1;
   int drop_count = 0;
-  int corrupt_seq_value = -1;
-  int corrupt_seq_left = 0;
+  int seq_request_value[$];
+  int seq_request_left[$];
   int cut_seq_value = -1;
   int cut_beat = 1;
   int cuts = 0;
@@ -120,16 +120,48 @@ module tlr_tb_channel #(
     drop_count = count;
   endtask
 
+  // Replace every pending sequence request with one for the next copy of a flit
   task automatic corrupt_seq(input int seq);
-    corrupt_seq_value = seq;
-    corrupt_seq_left  = 1;
+    corrupt_seq_copies(seq, 1);
   endtask
 
-  // Damage the next copies of one protocol flit, replays included
+  // Replace every pending sequence request with one for the next copies of a flit, replays
+  // included
   task automatic corrupt_seq_copies(input int seq, input int copies);
-    corrupt_seq_value = seq;
-    corrupt_seq_left  = copies;
+    cancel_seq_requests();
+    add_seq_request(seq, copies);
   endtask
+
+  // Add a request for the next copies of a flit, keeping the pending ones
+  task automatic add_seq_request(input int seq, input int copies);
+    if (copies <= 0 || seq < 0) return;
+    seq_request_value.push_back(seq & 255);
+    seq_request_left.push_back(copies);
+  endtask
+
+  function automatic void cancel_seq_requests();
+    seq_request_value.delete();
+    seq_request_left.delete();
+  endfunction
+
+  function automatic int seq_requests_pending();
+    return seq_request_value.size();
+  endfunction
+
+  // Take one copy from the oldest request that names this flit
+  function automatic bit take_seq_request(bit [7:0] seq);
+    foreach (seq_request_value[i]) begin
+      if (seq_request_value[i] == int'(seq)) begin
+        seq_request_left[i]--;
+        if (seq_request_left[i] <= 0) begin
+          seq_request_value.delete(i);
+          seq_request_left.delete(i);
+        end
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // Open and close the fill window
   function automatic void window_start();
@@ -187,9 +219,7 @@ module tlr_tb_channel #(
       flit_drop = 1'b1;
     end
 
-    if (corrupt_seq_value >= 0 && flit_protocol && flit_seq == corrupt_seq_value[7:0]) begin
-      corrupt_seq_left--;
-      if (corrupt_seq_left <= 0) corrupt_seq_value = -1;
+    if (flit_protocol && take_seq_request(flit_seq)) begin
       corrupt = 1'b1;
     end else if (corrupt_count > 0 && (corrupt_type < 0 || corrupt_type == type_code)) begin
       corrupt_count--;

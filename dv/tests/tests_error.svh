@@ -1170,8 +1170,7 @@ task automatic test_init_no_extra_retry(input int event_kind, input string name)
           waited++;
         end
         expect_that(u_b.phy_retrain_req, $sformatf("%s: B did not retrain", name));
-        u_chan_ab.corrupt_seq_left  = 0;
-        u_chan_ab.corrupt_seq_value = -1;
+        u_chan_ab.cancel_seq_requests();
         $display("[cycle %0d] %s round %0d: B retrains, A holds %0d and B %0d unacknowledged",
                  cycle, name, round, u_ref_a.outstanding(), u_ref_b.outstanding());
       end

@@ -56,10 +56,8 @@ task automatic soak_retrain(input int receiver);
     @(posedge clk);
     waited++;
   end
-  u_chan_ab.corrupt_seq_left = 0;
-  u_chan_ab.corrupt_seq_value = -1;
-  u_chan_ba.corrupt_seq_left = 0;
-  u_chan_ba.corrupt_seq_value = -1;
+  u_chan_ab.cancel_seq_requests();
+  u_chan_ba.cancel_seq_requests();
   expect_that(waited < 50_000, $sformatf(
               "end %s did not retrain after five bad copies of flit %0d", end_name(receiver), seq));
   $display("[cycle %0d] soak: end %s retrains", cycle, end_name(receiver));
