@@ -9,7 +9,9 @@ module tlr_pair_cover (
     input wire replay_active_a,
     input wire replay_active_b,
     input wire rx_bad_a,
-    input wire rx_bad_b
+    input wire rx_bad_b,
+    input wire request_wrap_a,
+    input wire request_wrap_b
 );
 
   wire running = rst_n_a && rst_n_b;
@@ -24,6 +26,10 @@ module tlr_pair_cover (
   c_both_bad_with_retry_open :
   cover property (@(posedge clk) running && retry_open_a && retry_open_b && (rx_bad_a || rx_bad_b));
 
+  // Cover a retry request reaching an end whose outstanding window spans the sequence wrap
+  c_request_across_wrap :
+  cover property (@(posedge clk) running && (request_wrap_a || request_wrap_b));
+
 endmodule
 
 bind tlr_tb tlr_pair_cover u_pair_cover (
@@ -35,5 +41,7 @@ bind tlr_tb tlr_pair_cover u_pair_cover (
     .replay_active_a(u_a.replay_active),
     .replay_active_b(u_b.replay_active),
     .rx_bad_a       (u_a.rx_bad),
-    .rx_bad_b       (u_b.rx_bad)
+    .rx_bad_b       (u_b.rx_bad),
+    .request_wrap_a (request_wrap_a),
+    .request_wrap_b (request_wrap_b)
 );

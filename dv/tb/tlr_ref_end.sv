@@ -41,6 +41,7 @@ module tlr_ref_end #(
     input wire [11:0] s_apb_paddr,
     input wire [31:0] s_apb_pwdata,
     input wire [ 3:0] s_apb_pstrb,
+    input wire [31:0] s_apb_prdata,
     input wire        s_apb_pready,
 
     // Accepted beats, for the scoreboard
@@ -53,7 +54,8 @@ module tlr_ref_end #(
 
     output reg       active,
     output reg [7:0] wr_ptr,
-    output reg [7:0] ack_seen
+    output reg [7:0] ack_seen,
+    output reg       request_across_wrap
 );
 
   import "DPI-C" function int tlr_crc32(
@@ -71,6 +73,24 @@ module tlr_ref_end #(
   // counted, so its seq may trail the model's next number by this many.
   localparam int STAMP_SLACK = 2;
   localparam bit [63:0] ACK_FIELDS = 64'h1F_F000;
+
+  // Fatal causes of the specification's table of errors
+  localparam int CAUSE_RETRY = 1;
+  localparam int CAUSE_REQUEST_WINDOW = 2;
+  localparam int CAUSE_ACK_RANGE = 3;
+  localparam int CAUSE_INIT_WINDOW = 4;
+  localparam int CAUSE_PEER_RESET = 5;
+  localparam int CAUSE_ECC = 6;
+
+  // An end whose m_phy_tx stays idle this long with the link up and no retrain is taken as
+  // fatal. Init and active leave only a few idle cycles after a state change.
+  localparam int QUIET_CYCLES = 32;
+
+  // A received flit that gives a cause must precede the first idle cycle by at most this many
+  // cycles, and a cause that the end must act on stops m_phy_tx within MUST_CYCLES.
+  localparam int CAUSE_LEAD = 48;
+  localparam int MUST_CYCLES = 24;
+  localparam int INIT_GUARD = 64;
 
   int errors = 0;
   string first_error = "";
@@ -115,6 +135,7 @@ module tlr_ref_end #(
   int rx_beat = 0;
   bit rx_in_flit = 1'b0;
   bit [7:0] rx_expected = '0;
+  bit rx_link_ok = 1'b0;
   bit delivered_any = 1'b0;
   longint delivered_total = 0;
   int deliver_beat = 0;
@@ -145,6 +166,31 @@ module tlr_ref_end #(
   bit [511:0] prev_data;
   bit link_reset_due = 1'b0;
 
+  // Fatal causes seen, and the fatal state and log seen at the ports
+  longint cause_times[1:6][$];
+  int retrains = 0;
+  bit prev_retrain_req = 1'b0;
+  bit heard_non_init = 1'b0;
+  bit sent_protocol = 1'b0;
+  bit was_active = 1'b0;
+  bit init_seen = 1'b0;
+  bit init_window_bad = 1'b0;
+  bit [7:0] last_init_seq = '0;
+  longint last_rx_init_cycle = 0;
+  int quiet_count = 0;
+  longint last_sent_cycle = 0;
+  bit fatal_seen = 1'b0;
+  longint fatal_seen_cycle = 0;
+  bit log_valid = 1'b0;
+  bit [6:1] log_causes = '0;
+  bit [6:1] fatal_causes = '0;
+  int must_cause = 0;
+  longint must_cycle = 0;
+  string must_why = "";
+  int fatals_seen = 0;
+  int fatal_logs_checked = 0;
+  int requests_across_wrap = 0;
+
   // Init hold-off after a link reset
   localparam int HOLDOFF_RESET = 256;
   bit check_holdoff = 1'b1;
@@ -158,6 +204,7 @@ module tlr_ref_end #(
     active = 1'b0;
     wr_ptr = '0;
     ack_seen = 8'hff;
+    request_across_wrap = 1'b0;
     for (int i = 0; i < 8; i++) type_count[i] = 0;
   end
 
@@ -203,6 +250,16 @@ module tlr_ref_end #(
     delivered_any = 1'b0;
     deliver_beat = 0;
     active = 1'b0;
+    for (int i = 1; i <= 6; i++) cause_times[i].delete();
+    retrains = 0;
+    heard_non_init = 1'b0;
+    sent_protocol = 1'b0;
+    was_active = 1'b0;
+    init_seen = 1'b0;
+    init_window_bad = 1'b0;
+    quiet_count = 0;
+    fatal_seen = 1'b0;
+    must_cause = 0;
   endfunction
 
   // Check the FATAL_LOG pointers against the model
@@ -289,6 +346,7 @@ module tlr_ref_end #(
 
     case (type_code)
       TYPE_PROTOCOL: begin
+        sent_protocol = 1'b1;
         back = int'(8'(wr_ptr - 8'd1 - seq));
         if (back >= WINDOW || back >= accepted_since_clear)
           fail($sformatf(
@@ -386,7 +444,12 @@ module tlr_ref_end #(
         active = 1'b0;
         replay_open = 1'b0;
       end else if (sent_type >= TYPE_PROTOCOL && sent_type < TYPE_INIT) begin
+        if (!active) begin
+          init_seen = 1'b0;
+          init_window_bad = 1'b0;
+        end
         active = 1'b1;
+        was_active = 1'b1;
       end
     end else if (!sent_in_flit) begin
       fail("m_phy_tx beat without a start mark where a flit must begin");
@@ -431,6 +494,7 @@ module tlr_ref_end #(
            ));
     allow_zero_lanes = 1'b0;
     zeroed_flit_done = 1'b1;
+    note_cause(CAUSE_ECC, 1'b1, $sformatf("flit %0d sent with a zeroed word", sent_seq));
   endfunction
 
   // Check payload bytes 4 to 251 of a beat on m_phy_tx
@@ -497,6 +561,182 @@ module tlr_ref_end #(
     ack_seen = ack;
   endfunction
 
+  // Tell whether a number lies between the oldest unacknowledged and the next to assign
+  function automatic bit in_window(bit [7:0] seq);
+    return int'(8'(seq - ack_seen - 8'd1)) <= outstanding();
+  endfunction
+
+  // Tell whether a peer's expected number can start the init replay
+  function automatic bit init_start_ok(bit [7:0] seq);
+    return in_window(seq) || int'(8'(ack_seen + 8'd1 - seq)) <= WINDOW;
+  endfunction
+
+  function automatic string cause_list(bit [6:1] causes);
+    string text;
+    text = "";
+    for (int i = 1; i <= 6; i++) if (causes[i]) text = {text, text == "" ? "" : " ", $sformatf("%0d", i)};
+    return text == "" ? "none" : text;
+  endfunction
+
+  // Record a cause seen on a received or sent flit
+  // A must cause is one that the model can tie to exactly one flit at an end whose state it
+  // knows, so the end has to stop sending within MUST_CYCLES.
+  function automatic void note_cause(int cause, bit must, string why);
+    bit repeated;
+    repeated = cause_times[cause].size() > 0 &&
+        cause_times[cause][cause_times[cause].size()-1] >= cycle - CAUSE_LEAD;
+    while (cause_times[cause].size() > 0 && cause_times[cause][0] < cycle - 4 * CAUSE_LEAD)
+      void'(cause_times[cause].pop_front());
+    cause_times[cause].push_back(cycle);
+    if (must && must_cause == 0 && !fatal_seen) begin
+      must_cause = cause;
+      must_cycle = cycle;
+      must_why   = why;
+      $display("[cycle %0d] %s: fatal cause %0d due: %s", cycle, NAME, cause, why);
+    end else if (!repeated) begin
+      $display("[cycle %0d] %s: fatal cause %0d possible: %s", cycle, NAME, cause, why);
+    end
+  endfunction
+
+  // Tell whether a received flit finds the end in a state the model knows
+  function automatic bit state_known();
+    return active && rx_link_ok && phy_link_up && !phy_retrain_req && !link_reset_due &&
+        cycle - last_rx_init_cycle > INIT_GUARD;
+  endfunction
+
+  // List the causes that can explain a fatal error whose end stopped sending at a cycle
+  // Causes 1 and 4 depend on timers and on which init flit the end accepted, so they are
+  // allowed from the state that makes them possible rather than predicted to the cycle.
+  function automatic bit [6:1] possible_causes(longint stopped);
+    bit [6:1] causes;
+    causes = '0;
+    causes[CAUSE_RETRY] = retrains >= 2;
+    causes[CAUSE_INIT_WINDOW] = init_window_bad || (init_seen && !init_start_ok(last_init_seq));
+    causes[CAUSE_ECC] = allow_zero_lanes || sent_zeroed || zeroed_flit_done;
+    for (int i = CAUSE_REQUEST_WINDOW; i <= CAUSE_PEER_RESET; i++)
+      if (i != CAUSE_INIT_WINDOW)
+        foreach (cause_times[i][j])
+          if (cause_times[i][j] >= stopped - CAUSE_LEAD && cause_times[i][j] <= stopped)
+            causes[i] = 1'b1;
+    return causes;
+  endfunction
+
+  // Take a fatal error seen at the ports, and fail one that the specification does not call for
+  // A fatal end stops sending, so the error lies after the last cycle with m_phy_tx_valid high.
+  function automatic void observe_fatal(string how);
+    bit [6:1] causes;
+    longint stopped;
+    if (fatal_seen) return;
+    stopped = last_sent_cycle + 1;
+    fatal_seen = 1'b1;
+    fatal_seen_cycle = cycle;
+    fatals_seen++;
+    must_cause = 0;
+    causes = possible_causes(stopped);
+    fatal_causes = causes;
+    $display("[cycle %0d] %s: fatal from cycle %0d (%s), causes the model allows: %s", cycle, NAME,
+             stopped, how, cause_list(causes));
+    if (causes == 0)
+      fail($sformatf(
+           "fatal from cycle %0d (%s) with no cause (%0d retrains, ack_ptr %0d, wr_ptr %0d)",
+           stopped,
+           how,
+           retrains,
+           8'(ack_seen + 8'd1),
+           wr_ptr
+           ));
+    if (!log_valid) begin
+      log_valid  = 1'b1;
+      log_causes = causes;
+    end
+  endfunction
+
+  // Watch m_phy_tx for a fatal end, and check that a due cause stops it
+  function automatic void watch_fatal();
+    if (phy_retrain_req && !prev_retrain_req) retrains++;
+    if (phy_link_up && !phy_retrain_req && !m_phy_tx_valid) quiet_count++;
+    else quiet_count = 0;
+    if (quiet_count == QUIET_CYCLES) observe_fatal("m_phy_tx idle with the link up");
+
+    // Allow a few cycles for m_phy_tx to stop after a fatal state read over APB
+    if (fatal_seen && m_phy_tx_valid && cycle > fatal_seen_cycle + 8)
+      fail("m_phy_tx sends again after the end stopped as fatal");
+    if (m_phy_tx_valid) last_sent_cycle = cycle;
+    if (must_cause != 0 && m_phy_tx_valid && cycle > must_cycle + MUST_CYCLES) begin
+      fail($sformatf(
+           "no fatal error %0d cycles after cause %0d (%s)", cycle - must_cycle, must_cause, must_why));
+      must_cause = 0;
+    end
+  endfunction
+
+  // Check the fatal state and log that software reads, and follow clears of the log
+  function automatic void watch_apb_fatal();
+    int cause;
+    if (!(s_apb_psel && s_apb_penable && s_apb_pready)) return;
+    if (s_apb_pwrite) begin
+      if (s_apb_paddr == 12'h044 && s_apb_pstrb[0] && s_apb_pwdata[0]) log_valid = 1'b0;
+      return;
+    end
+    if (s_apb_paddr == 12'h010 && s_apb_prdata[2:0] == 3'd4) observe_fatal("LINK_STATUS");
+    if (s_apb_paddr != 12'h044 || !s_apb_prdata[0]) return;
+    if (!log_valid) begin
+      observe_fatal("FATAL_LOG");
+      log_valid  = 1'b1;
+      log_causes = fatal_causes;
+    end
+    cause = s_apb_prdata[7:4];
+    fatal_logs_checked++;
+    if (cause < 1 || cause > 6 || !log_causes[cause])
+      fail($sformatf(
+           "FATAL_LOG cause %0d, the model allows %s", cause, cause_list(log_causes)));
+  endfunction
+
+  // Check the causes that a good received flit can give
+  function automatic void check_rx_causes(int type_code, bit [31:0] header);
+    bit [7:0] seq;
+    bit [7:0] ack;
+    int advance;
+    seq = header[11:4];
+    ack = header[19:12];
+
+    // Acknowledge outside the outstanding range, before it is applied
+    if (type_code != TYPE_INIT && header[20]) begin
+      advance = int'(8'(ack - ack_seen));
+      if (advance > outstanding())
+        note_cause(CAUSE_ACK_RANGE,
+                   state_known() && int'(8'(ack_seen - ack)) > WINDOW,
+                   $sformatf("ack %0d, ack_ptr %0d, wr_ptr %0d", ack, 8'(ack_seen + 8'd1), wr_ptr));
+    end
+    if (type_code == TYPE_INIT) begin
+      last_rx_init_cycle = cycle;
+      last_init_seq = seq;
+      init_seen = 1'b1;
+      if (!init_start_ok(seq)) init_window_bad = 1'b1;
+
+      // Fresh init flit after traffic, outside the hold-off
+      if (header[21] && (heard_non_init || sent_protocol) && cycle >= holdoff_end - 1)
+        note_cause(CAUSE_PEER_RESET,
+                   sent_protocol && was_active && (!header[22] || !active) && rx_link_ok &&
+                       phy_link_up && !phy_retrain_req && cycle > holdoff_end + 1,
+                   $sformatf("fresh phase %0d init flit", header[22]));
+    end else begin
+      heard_non_init = 1'b1;
+    end
+  endfunction
+
+  // Check a good retry request once its acknowledge is applied
+  function automatic void check_rx_request(bit [7:0] seq);
+    if (!in_window(seq))
+      note_cause(CAUSE_REQUEST_WINDOW, state_known(), $sformatf(
+                 "retry request for %0d, ack_ptr %0d, wr_ptr %0d", seq, 8'(ack_seen + 8'd1), wr_ptr));
+    if (active && outstanding() > 0 && wr_ptr < 8'(ack_seen + 8'd1)) begin
+      requests_across_wrap++;
+      request_across_wrap <= 1'b1;
+      $display("[cycle %0d] %s: retry request for %0d with the window from %0d to %0d", cycle, NAME,
+               seq, 8'(ack_seen + 8'd1), wr_ptr);
+    end
+  endfunction
+
   // Follow flits on s_phy_rx
   function automatic void watch_phy_rx();
     bit [31:0] expected_crc;
@@ -506,10 +746,12 @@ module tlr_ref_end #(
       rx_flit[511:0] = s_phy_rx_data;
       rx_flit_mark = s_phy_rx_mark;
       rx_in_flit = 1'b1;
+      rx_link_ok = phy_link_up && !phy_retrain_req;
       rx_beat = 1;
       return;
     end
     if (!rx_in_flit) return;
+    if (!phy_link_up || phy_retrain_req) rx_link_ok = 1'b0;
     rx_flit[512*rx_beat+:512] = s_phy_rx_data;
     if (rx_beat < 3) begin
       rx_beat++;
@@ -524,7 +766,9 @@ module tlr_ref_end #(
       return;
     end
     good_received++;
+    check_rx_causes(type_code, rx_flit[31:0]);
     if (type_code != TYPE_INIT && rx_flit[20]) hear_ack(rx_flit[19:12]);
+    if (type_code == TYPE_RETRY_REQ) check_rx_request(rx_flit[11:4]);
     if (type_code == TYPE_PROTOCOL) begin
       rx_last_cycle[rx_flit[11:4]] = cycle;
       rx_mark[rx_flit[11:4]] = rx_flit_mark;
@@ -561,6 +805,7 @@ module tlr_ref_end #(
     if (measure_latency && latency > rx_latency_max) rx_latency_max = latency;
     rx_expected   = seq + 8'd1;
     delivered_any = 1'b1;
+    retrains      = 0;
     delivered_total++;
     if (rx_mark[seq]) fill_delivered++;
     deliver_beat = 1;
@@ -570,6 +815,7 @@ module tlr_ref_end #(
     cycle++;
     accept_valid <= 1'b0;
     clear <= 1'b0;
+    request_across_wrap <= 1'b0;
 
     if (!rst_n) begin
       if (!prev_rst_n && (s_tx_ready || m_phy_tx_valid || m_rx_valid || phy_retrain_req))
@@ -579,6 +825,7 @@ module tlr_ref_end #(
       link_reset_due = 1'b0;
       holdoff_reg = 16'(HOLDOFF_RESET);
       holdoff_end = -1;
+      log_valid = 1'b0;
     end else if (link_reset_due) begin
       if (s_tx_ready || m_phy_tx_valid || m_rx_valid)
         fail("s_tx_ready or a valid output is high during the link reset");
@@ -590,6 +837,7 @@ module tlr_ref_end #(
       take_tx_beat();
       watch_phy_tx();
       watch_phy_rx();
+      watch_fatal();
       if (!phy_link_up || phy_retrain_req) active = 1'b0;
       if (m_phy_tx_valid && !m_phy_tx_ready) stall_total++;
       if (active && !m_phy_tx_valid) valid_gaps++;
@@ -605,6 +853,8 @@ module tlr_ref_end #(
       end
     end
 
+    if (rst_n) watch_apb_fatal();
+
     // Take INIT_HOLDOFF writes, which apply from the next link reset
     if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
         s_apb_paddr == 12'h050) begin
@@ -613,6 +863,7 @@ module tlr_ref_end #(
     end
 
     prev_rst_n = rst_n;
+    prev_retrain_req = phy_retrain_req && rst_n;
     prev_valid = m_phy_tx_valid && rst_n;
     prev_ready = m_phy_tx_ready;
     prev_sof   = m_phy_tx_sof;

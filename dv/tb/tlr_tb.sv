@@ -94,6 +94,8 @@ module tlr_tb;
   wire [  7:0] wr_ptr_b;
   wire [  7:0] ack_seen_a;
   wire [  7:0] ack_seen_b;
+  wire         request_wrap_a;
+  wire         request_wrap_b;
   wire         accept_valid_a;
   wire         accept_first_a;
   wire [  1:0] accept_index_a;
@@ -309,6 +311,7 @@ module tlr_tb;
       .s_apb_paddr    (apb_paddr_a),
       .s_apb_pwdata   (apb_pwdata_a),
       .s_apb_pstrb    (apb_pstrb_a),
+      .s_apb_prdata   (apb_prdata_a),
       .s_apb_pready   (apb_pready_a),
       .accept_valid   (accept_valid_a),
       .accept_first   (accept_first_a),
@@ -318,7 +321,8 @@ module tlr_tb;
       .clear          (clear_a),
       .active         (active_a),
       .wr_ptr         (wr_ptr_a),
-      .ack_seen       (ack_seen_a)
+      .ack_seen       (ack_seen_a),
+      .request_across_wrap(request_wrap_a)
   );
 
   tlr_ref_end #(
@@ -350,6 +354,7 @@ module tlr_tb;
       .s_apb_paddr    (apb_paddr_b),
       .s_apb_pwdata   (apb_pwdata_b),
       .s_apb_pstrb    (apb_pstrb_b),
+      .s_apb_prdata   (apb_prdata_b),
       .s_apb_pready   (apb_pready_b),
       .accept_valid   (accept_valid_b),
       .accept_first   (accept_first_b),
@@ -359,7 +364,8 @@ module tlr_tb;
       .clear          (clear_b),
       .active         (active_b),
       .wr_ptr         (wr_ptr_b),
-      .ack_seen       (ack_seen_b)
+      .ack_seen       (ack_seen_b),
+      .request_across_wrap(request_wrap_b)
   );
 
   // Scoreboards
