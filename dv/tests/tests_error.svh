@@ -524,6 +524,59 @@ task automatic test_ack_wrap();
   expect_healthy("ack wrap");
 endtask
 
+// Retries across the sequence wrap in both directions
+// Flit 255 is damaged twice and flit 0 three times each way, so two requests for 255 reach a
+// sender whose window spans the wrap, and the third copy of 0 is hit after 255 got through.
+task automatic test_retry_across_wrap();
+  int waited;
+  logic [31:0] replays;
+  error_bring_up();
+  u_agent_a.start_random(700, 1'b1);
+  u_agent_b.start_random(700, 1'b1);
+
+  // Place the requests once flit 0 of the first lap has left both ends
+  while (u_ref_a.accepted_since_clear < 100 || u_ref_b.accepted_since_clear < 100) @(posedge clk);
+  $display("[cycle %0d] damage flits 255 and 0 both ways (A at %0d, B at %0d)", cycle,
+           u_ref_a.wr_ptr, u_ref_b.wr_ptr);
+  u_chan_ab.add_seq_request(255, 2);
+  u_chan_ab.add_seq_request(0, 3);
+  u_chan_ba.add_seq_request(255, 2);
+  u_chan_ba.add_seq_request(0, 3);
+
+  // Wait until every damage request has been used
+  waited = 0;
+  while ((u_chan_ab.seq_requests_pending() > 0 || u_chan_ba.seq_requests_pending() > 0) &&
+         waited < 30000) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_that(waited < 30000, $sformatf(
+              "damage requests left unused: %0d A to B, %0d B to A",
+              u_chan_ab.seq_requests_pending(),
+              u_chan_ba.seq_requests_pending()
+              ));
+  wait_quiet_delivery(50000);
+
+  // Check that each sender took requests with its window across the wrap
+  $display("retry across wrap: %0d and %0d requests reached A and B across the wrap, %0d and %0d damaged copies",
+           u_ref_a.requests_across_wrap, u_ref_b.requests_across_wrap, u_chan_ab.corrupted,
+           u_chan_ba.corrupted);
+  expect_that(u_chan_ab.corrupted == 5 && u_chan_ba.corrupted == 5, $sformatf(
+              "%0d and %0d copies damaged, 5 each way expected", u_chan_ab.corrupted,
+              u_chan_ba.corrupted));
+  expect_that(u_ref_a.requests_across_wrap > 0,
+              "no retry request reached A while its window spanned the wrap");
+  expect_that(u_ref_b.requests_across_wrap > 0,
+              "no retry request reached B while its window spanned the wrap");
+  for (int e = 0; e < end_count; e++) begin
+    reg_read(e, ADDR_CNT_REPLAY, replays);
+    $display("end %s: %0d replays", end_name(e), replays);
+    expect_that(replays >= 3, $sformatf("end %s replayed %0d times, at least 3 expected",
+                                        end_name(e), replays));
+  end
+  expect_healthy("retry across wrap");
+endtask
+
 // Repeated and overlapping requests: lost acknowledges make the receiver time out and ask again
 task automatic test_repeated_requests();
   int seq;
@@ -1510,6 +1563,7 @@ task automatic run_error(input string name, output bit found);
     "err_init_no_extra_retry_full": error_test = 25;
     "err_request_window_held": error_test = 26;
     "err_request_at_activation": error_test = 27;
+    "err_retry_across_wrap": error_test = 28;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -1677,5 +1731,11 @@ end
 initial begin
   wait (error_test == 27);
   test_request_at_activation();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 28);
+  test_retry_across_wrap();
   error_finished = 1'b1;
 end
