@@ -184,12 +184,17 @@ module tlr_ref_end #(
   bit log_valid = 1'b0;
   bit [6:1] log_causes = '0;
   bit [6:1] fatal_causes = '0;
+  bit [6:1] reset_causes = '0;
   int must_cause = 0;
   longint must_cycle = 0;
   string must_why = "";
   int fatals_seen = 0;
   int fatal_logs_checked = 0;
   int requests_across_wrap = 0;
+
+  // Fail, rather than report, a flit with a zeroed word that a fatal error cuts short
+  bit zeroed_flit_whole = 1'b0;
+  int zeroed_flits_cut = 0;
 
   // Init hold-off after a link reset
   localparam int HOLDOFF_RESET = 256;
@@ -636,6 +641,9 @@ module tlr_ref_end #(
     fatal_causes = causes;
     $display("[cycle %0d] %s: fatal from cycle %0d (%s), causes the model allows: %s", cycle, NAME,
              stopped, how, cause_list(causes));
+    if (sent_in_flit && !sent_zeroed)
+      $display("[cycle %0d] %s: type %0d flit %0d cut after beat %0d", cycle, NAME, sent_type,
+               sent_seq, sent_beat - 1);
     if (causes == 0)
       fail($sformatf(
            "fatal from cycle %0d (%s) with no cause (%0d retrains, ack_ptr %0d, wr_ptr %0d)",
@@ -647,7 +655,7 @@ module tlr_ref_end #(
            ));
     if (!log_valid) begin
       log_valid  = 1'b1;
-      log_causes = causes;
+      log_causes = causes | reset_causes;
     end
   endfunction
 
@@ -661,6 +669,20 @@ module tlr_ref_end #(
     // Allow a few cycles for m_phy_tx to stop after a fatal state read over APB
     if (fatal_seen && m_phy_tx_valid && cycle > fatal_seen_cycle + 8)
       fail("m_phy_tx sends again after the end stopped as fatal");
+
+    // Check that the flit with a zeroed word went out whole before the fatal error
+    if (fatal_seen && cycle == fatal_seen_cycle + 8 && sent_in_flit && sent_zeroed) begin
+      zeroed_flits_cut++;
+      if (zeroed_flit_whole)
+        fail($sformatf(
+             "fatal error before flit %0d with a zeroed word was sent, cut after beat %0d",
+             sent_seq,
+             sent_beat - 1
+             ));
+      else
+        $display("[cycle %0d] %s: flit %0d with a zeroed word cut after beat %0d by the fatal error",
+                 cycle, NAME, sent_seq, sent_beat - 1);
+    end
     if (m_phy_tx_valid) last_sent_cycle = cycle;
     if (must_cause != 0 && m_phy_tx_valid && cycle > must_cycle + MUST_CYCLES) begin
       fail($sformatf(
@@ -674,15 +696,21 @@ module tlr_ref_end #(
     int cause;
     if (!(s_apb_psel && s_apb_penable && s_apb_pready)) return;
     if (s_apb_pwrite) begin
-      if (s_apb_paddr == 12'h044 && s_apb_pstrb[0] && s_apb_pwdata[0]) log_valid = 1'b0;
+      if (s_apb_paddr == 12'h044 && s_apb_pstrb[0] && s_apb_pwdata[0]) begin
+        log_valid = 1'b0;
+        reset_causes = '0;
+      end
       return;
     end
     if (s_apb_paddr == 12'h010 && s_apb_prdata[2:0] == 3'd4) observe_fatal("LINK_STATUS");
     if (s_apb_paddr != 12'h044 || !s_apb_prdata[0]) return;
-    if (!log_valid) begin
+    if (!log_valid && reset_causes != 0 && !fatal_seen) begin
+      log_valid  = 1'b1;
+      log_causes = reset_causes;
+    end else if (!log_valid) begin
       observe_fatal("FATAL_LOG");
       log_valid  = 1'b1;
-      log_causes = fatal_causes;
+      log_causes = fatal_causes | reset_causes;
     end
     cause = s_apb_prdata[7:4];
     fatal_logs_checked++;
@@ -709,9 +737,13 @@ module tlr_ref_end #(
     end
     if (type_code == TYPE_INIT) begin
       last_rx_init_cycle = cycle;
-      last_init_seq = seq;
-      init_seen = 1'b1;
-      if (!init_start_ok(seq)) init_window_bad = 1'b1;
+
+      // Take the peer's expected number from flits that an active end does not ignore
+      if (!active || !header[22]) begin
+        last_init_seq = seq;
+        init_seen = 1'b1;
+        if (!init_start_ok(seq)) init_window_bad = 1'b1;
+      end
 
       // Fresh init flit after traffic, outside the hold-off
       if (header[21] && (heard_non_init || sent_protocol) && cycle >= holdoff_end - 1)
@@ -826,6 +858,7 @@ module tlr_ref_end #(
       holdoff_reg = 16'(HOLDOFF_RESET);
       holdoff_end = -1;
       log_valid = 1'b0;
+      reset_causes = '0;
     end else if (link_reset_due) begin
       if (s_tx_ready || m_phy_tx_valid || m_rx_valid)
         fail("s_tx_ready or a valid output is high during the link reset");
@@ -847,6 +880,8 @@ module tlr_ref_end #(
       // Clear the link state in the cycle after a CTRL.LINK_RESET write
       if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
           s_apb_paddr == 12'h004 && s_apb_pstrb[0] && s_apb_pwdata[0]) begin
+        // Keep the causes of a fatal error not yet seen, which its log outlives
+        if (!fatal_seen && !log_valid) reset_causes = reset_causes | possible_causes(cycle);
         clear_state();
         clear <= 1'b1;
         link_reset_due = 1'b1;
