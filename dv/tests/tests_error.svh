@@ -1564,6 +1564,7 @@ task automatic run_error(input string name, output bit found);
     "err_request_window_held": error_test = 26;
     "err_request_at_activation": error_test = 27;
     "err_retry_across_wrap": error_test = 28;
+    "err_ecc_double_whole_flit": error_test = 29;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -1737,5 +1738,13 @@ end
 initial begin
   wait (error_test == 28);
   test_retry_across_wrap();
+  error_finished = 1'b1;
+end
+
+// The uncorrectable word of err_ecc_double, with the model failing a cut flit
+initial begin
+  wait (error_test == 29);
+  u_ref_a.zeroed_flit_whole = 1'b1;
+  test_ecc_double();
   error_finished = 1'b1;
 end
