@@ -5,7 +5,8 @@ Turangi-LLR is verified at the top level with two ``tlr_top`` instances (end A
 and end B) connected back to back through two channel models. Each channel
 delays beats by a set number of cycles (64 unless a test sets
 ``+CHANNEL_DELAY``) and can flip bits, corrupt bursts, drop flits, move start
-marks and rewrite the type of a flit under a good CRC. A PHY model drives
+marks and rewrite the type of a flit under a good CRC. It holds any number of
+requests to damage given protocol flits, each for a set number of copies. A PHY model drives
 ``phy_link_up``, ``phy_retrain_done`` and ``m_phy_tx_ready``, and it can drop the
 link and stall the transmit side. An agent per end sends random flits under
 backpressure and takes delivered flits.
@@ -14,7 +15,8 @@ Expected behaviour comes from the specification, never from the RTL:
 
 - ``tlr_ref_end`` is a transaction-level model of one link end. It watches the
   ports of its end, checks every flit that the end sends and delivers, checks
-  the fatal logs that the tests read, and measures the latencies.
+  every fatal error against the causes it has seen (see `Fatal causes`_), and
+  measures the latencies.
 - ``tlr_tb_scoreboard`` checks, per direction, that every accepted flit reaches
   the far ``m_rx`` exactly once, in order and intact, and measures the retry
   recovery.
@@ -161,9 +163,10 @@ Features
      - ``a_expected_step``, ``a_one_class``
      - ``c_rx_duplicate``, ``c_rx_lost``, ``c_rx_idle_match``
    * - Window of 64 and acknowledges
-     - ``window``, ``one_way``, ``err_ack_wrap``
+     - ``window``, ``one_way``, ``err_ack_wrap``, ``err_retry_across_wrap``
      - ``a_outstanding``, ``a_window_full``, ``a_ack_error``
-     - ``c_window_full``, ``c_ack_wrap_full``, ``c_ack_in_replay``
+     - ``c_window_full``, ``c_ack_wrap_full``, ``c_ack_in_replay``,
+       ``c_request_across_wrap``
    * - Go-back-N replay and the retry acknowledge
      - ``err_random``, ``err_request_in_replay``, ``case_ack_during_replay``
      - ``tlr_rrsm_sva``, ``a_read_complete``, ``a_ack_keeps_replay``
@@ -220,9 +223,11 @@ Error outcomes
 --------------
 
 Each row of the specification's table of errors and their outcomes (section
-*Errors and their outcomes*) is checked as below. The tests check every fatal
-log they read against the reference model and the scoreboard, and they compare
-the counters with the number of events they caused.
+*Errors and their outcomes*) is checked as below. The reference model checks
+every fatal error against the causes it has seen (see `Fatal causes`_), the
+tests check the pointers of every fatal log they read against the reference
+model and the scoreboard, and they compare the counters with the number of
+events they caused.
 
 .. list-table::
    :header-rows: 1
@@ -250,7 +255,8 @@ the counters with the number of events they caused.
      - ``err_ecc_single``, ``csr_counters``
      - ``c_ecc_corrected_replay``
    * - Uncorrectable upset in a replayed word
-     - ``err_ecc_double``, ``csr_ecc_double``, ``cov_counter_saturation``
+     - ``err_ecc_double``, ``csr_ecc_double``, ``cov_counter_saturation``,
+       ``err_ecc_double_whole_flit`` (a known issue, see below)
      - ``c_ecc_uncorrectable_replay``, ``c_poison_sent``, ``c_fatal_ecc``
    * - Four failed requests, or a non-fresh init timeout
      - ``err_retrain_fatal``, ``case_init_timeout``
@@ -275,6 +281,86 @@ the counters with the number of events they caused.
    * - Fatal cause 6, uncorrectable ECC error
      - ``err_ecc_double``, ``csr_ecc_double``, ``cov_events_together``
      - ``c_fatal_ecc``
+
+Fatal causes
+~~~~~~~~~~~~
+
+The reference model takes an end as fatal when its ``m_phy_tx_valid`` stays
+low for 32 cycles while ``phy_link_up`` is high and ``phy_retrain_req`` is low,
+or when a test reads the fatal state from ``LINK_STATUS`` or a set ``VALID``
+from ``FATAL_LOG``. The fatal error is placed after the last cycle in which the
+end sent a beat. The model issues no APB access of its own, so it sees the log
+only when a test reads it. It fails the test in any of these cases:
+
+- it has seen no cause for the fatal error;
+- ``FATAL_LOG.CAUSE`` names a cause that it had not seen when the log was
+  written;
+- the end sends again more than 8 cycles after it was taken as fatal;
+- a cause that the end must act on has been seen, and the end still sends 24
+  cycles later.
+
+A link reset keeps the causes seen for a fatal error that the model has not yet
+taken, because the fatal log outlives the link reset. A cause counts as seen as
+in the table below. Causes 2, 3 and 5 come from one received flit, whose last
+beat must lie at most 48 cycles before the fatal error. The model takes an end
+as active from its first non-init flit sent to its next init flit, link drop or
+retrain, and it knows the state of an active end only when the flit arrived
+with the link up throughout and no good init flit arrived in the 64 cycles
+before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 50 42
+
+   * - Cause
+     - Seen when
+     - The end must stop when
+   * - 1
+     - at least two retrains were requested since the last delivery on
+       ``m_rx`` or the last reset or link reset
+     - not predicted, because the moment depends on the retry and init timers
+   * - 2
+     - a good retry request names a number outside ``ack_ptr`` to ``wr_ptr``
+       once its acknowledge is applied
+     - the end is known to be active
+   * - 3
+     - a good non-init flit carries an acknowledge outside the outstanding
+       range
+     - the end is known to be active and the acknowledge is not one of the
+       ``WINDOW`` numbers behind the last one applied
+   * - 4
+     - a good init flit that arrived since the end was last active names a
+       number outside the window, judged at its arrival or at the fatal error
+     - not predicted, because the model does not follow which init flit the
+       end accepted
+   * - 5
+     - a good fresh init flit arrives outside the hold-off after the end has
+       received a good non-init flit or sent a protocol flit since its reset
+       or link reset
+     - the end has been active and has sent a protocol flit since its reset or
+       link reset, and the flit has ``phase`` 0 or the end is no longer active
+   * - 6
+     - a test has declared an uncorrectable word, or a zeroed word was sent
+     - the flit with the zeroed word has been sent
+
+The flit that carries a zeroed word must go out whole, with its CRC inverted,
+before the end declares fatal. The model reports such a flit that is still
+unfinished 8 cycles after the end was taken as fatal, and
+``err_ecc_double_whole_flit`` (the stimulus of ``err_ecc_double``) makes this a
+failure. It fails on the RTL of this state, which stops the flit after its
+third beat in every test that meets an uncorrectable word (``err_ecc_double``,
+``csr_ecc_double``, ``csr_logs``, ``csr_irq``, ``cov_counter_saturation`` and
+``cov_events_together``), so the inverted CRC never leaves and the model's
+check of it is never reached. The test is listed in
+``dv/tests/known_issues.list``.
+
+The causes seen are a superset of those the specification allows. The model
+counts flits that an end in init may ignore, does not clear its retrain count
+when a retry ends on an idle flit, and allows cause 4 on any init flit since
+the last activation other than a ``phase`` 1 flit at an end it takes as
+active. A fatal error that the specification does not call for
+can therefore pass when one of these wider conditions holds, and a missing
+fatal error is caught only in the cases of the last column.
 
 Simultaneous events
 -------------------
@@ -422,6 +508,11 @@ Corner cases of the requirements
      - ``window``, ``one_way``, ``err_ack_wrap`` (150-cycle channel)
      - ``c_ack_wrap_full`` (reached by ``window``, ``one_way`` and
        ``cov_request_full_window``)
+   * - A retry request while the outstanding window spans the sequence wrap,
+       in both directions
+     - ``err_retry_across_wrap`` (seeds 191 to 193, the last at a 150-cycle
+       channel)
+     - ``c_request_across_wrap``
    * - A double-bit upset in a buffered flit during replay
      - ``err_ecc_double``, ``csr_ecc_double``
      - ``c_ecc_uncorrectable_replay``, ``c_poison_sent``
@@ -1347,6 +1438,12 @@ single-cycle corner tests (``c_request_at_activate``,
 ``c_inject_write_at_clear``, ``c_ecc_write_at_clear``, ``c_events_together``
 and ``c_fatal_causes_together``).
 
+``c_request_across_wrap`` was added after that run, and ``make coverage`` has
+not been run with it. In a build with the coverage options of ``make test``,
+running the 105 entries of every test list but ``tests_soak.list`` through
+``scripts/run_tests.sh``, it was hit in 16 runs, the three seeds of
+``err_retry_across_wrap`` among them.
+
 Full coverage here means that every block and
 every decision arm ran at least once. It does not mean that every condition
 inside a decision was seen both ways, because expression coverage is not
@@ -1587,13 +1684,52 @@ full window but damage no flit (``window`` and ``one_way``) pass, as they must,
 because only a retry request or an activation meets the changed check.
 
 ``err_ack_wrap`` survives M32 although it damages flits at the wrap. It asks
-the channel to damage flit 255 and, 800 cycles later, flit 0, but the channel
-holds one such request at a time, and the second replaced the first before
-flit 255 was sent. Only flit 0 was damaged (one recovery sample), and by the
-time its retry request was checked ``ack_ptr`` had reached 0, so the window no
-longer spanned the wrap. ``err_both_directions`` is named in the row, because
-it kills M32 earliest, in its second round, which damages flit 230 of each end
-while the full window runs past 255.
+the channel to damage flit 255 and, 800 cycles later, flit 0, with
+``corrupt_seq``, which replaces the pending request, so the second request
+replaced the first before flit 255 was sent. Only flit 0 was damaged (one
+recovery sample), and by the time its retry request was checked ``ack_ptr`` had
+reached 0, so the window no longer spanned the wrap. The test is kept as it
+was. ``err_both_directions`` is named in the row, because it kills M32
+earliest, in its second round, which damages flit 230 of each end while the
+full window runs past 255.
+
+``err_retry_across_wrap`` adds both requests to the channel, so flit 255 is
+damaged twice and flit 0 three times in each direction, and each end takes two
+retry requests for 255 while its window runs from 255 past 0. It was run by
+hand on a copy with the M32 row applied, built by ``scripts/run_tests.sh`` in
+that copy, and then with the testbench binary of that copy and
+``+verilator+error+limit+1000``, which lets the simulation go on after an
+assertion fails. In the second run the reference model alone decides, through
+its check of fatal causes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Test on M32
+     - First assertion
+     - Reference model, assertions not stopping
+   * - ``err_retry_across_wrap`` seed 191
+     - ``a_rewind_start`` at end B, time 3293
+     - fails: end A fatal from cycle 1650 with no cause, reported in cycle 1681
+   * - ``err_retry_across_wrap`` seed 192
+     - ``a_rewind_start`` at end A, time 3273
+     - fails: end A fatal from cycle 1640 with no cause, reported in cycle 1671
+   * - ``err_retry_across_wrap`` seed 193
+     - ``a_rewind_start`` at end A, time 4265
+     - fails: end A fatal from cycle 2136 with no cause, reported in cycle 2167
+   * - ``err_both_directions`` seed 111
+     - ``a_rewind_start`` at end B, time 3379
+     - fails: end B fatal from cycle 1693 with no cause, reported in cycle 1724
+   * - ``err_random`` seed 101
+     - ``a_rewind_start`` at end B, time 18543
+     - fails: end B fatal from cycle 9275 with no cause, reported in cycle 9306
+   * - ``err_ack_wrap`` seed 124
+     - none
+     - passes
+
+Times are simulation time units, two to a clock cycle. The mutant table was
+not changed by this run, and ``make mutants`` was not run on it.
 
 No task of ``make formal`` kills M32. ``pair_bmc`` cannot do so at any depth,
 because the pair harness checks P1, P3 and P6 only while neither end is fatal,

@@ -217,12 +217,28 @@ not done.
 - No proof kills mutant M32 (a window check without modulo arithmetic, wrong
   only once the window spans the wrap). Its only effect is a false fatal error,
   and every pair harness stops checking once an end is fatal. `pair_bmc` at
-  depth 36 passes on it. The simulation test `err_both_directions` kills it
-  through an assertion of `tlr_rrsm_sva`.
-- `err_ack_wrap` damages only one of the two flits it aims at the sequence wrap.
-  The channel model holds one damage request at a time, and the request for
-  flit 0 replaces the one for flit 255 before that flit is sent, so the test
-  never sees a window that spans the wrap and does not kill M32.
+  depth 36 passes on it. In `make mutants` its row names `err_both_directions`,
+  which kills it through an assertion of `tlr_rrsm_sva`. Run by hand on a
+  mutated copy, `err_retry_across_wrap` fails on the same assertion, and with
+  the assertions' stop turned off the reference model fails it too, on a fatal
+  error without a cause (see the test plan). The mutant table still names
+  `err_both_directions`.
+- `err_ack_wrap` is kept as it was and still damages only one of the two flits
+  it aims at the sequence wrap, because it asks with `corrupt_seq`, which
+  replaces the pending request. The channel model now holds several requests,
+  and `err_retry_across_wrap` uses this to damage flits 255 and 0 in both
+  directions while the window spans the wrap.
+- An end with an uncorrectable word in a replayed flit declares fatal after
+  the third beat of that flit, so its last beat with the inverted CRC is never
+  sent, where the specification sends the whole flit first. The peer never
+  completes the cut flit, so it delivers nothing from it.
+  `err_ecc_double_whole_flit` fails on it and is listed as a known issue, and
+  the other tests that meet an uncorrectable word only report it.
+- The reference model checks fatal errors against the causes it has seen, but
+  it allows causes 1 and 4 from the state that makes them possible and does not
+  predict when they must occur. It also counts flits that an end in init may
+  ignore. A fatal error that the specification does not call for can therefore
+  pass under these wider conditions.
 - The equivalence proofs of M11, M26 and M30 are sequential miters from reset
   proved by ABC (`scripts/mutant_reset_proof.sh`), not eqy. eqy split
   `tlr_rbuf` with M11 into 15,114 partitions and would have taken about an hour
