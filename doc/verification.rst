@@ -354,6 +354,12 @@ third beat in every test that meets an uncorrectable word (``err_ecc_double``,
 check of it is never reached. The test is listed in
 ``dv/tests/known_issues.list``.
 
+With this check in place, the 105 entries of every test list but
+``tests_soak.list`` were run through ``scripts/run_tests.sh`` and all pass, and
+so do the 22 entries of ``tests_soak.list``, which ran before the check kept
+causes across a link reset (a change that acts only after a link reset). The
+whole of ``make test`` was not run.
+
 The causes seen are a superset of those the specification allows. The model
 counts flits that an end in init may ignore, does not clear its retrain count
 when a retry ends on an idle flit, and allows cause 4 on any init flit since
