@@ -354,8 +354,9 @@ third beat in every test that meets an uncorrectable word (``err_ecc_double``,
 check of it is never reached. The test is listed in
 ``dv/tests/known_issues.list``.
 
-With this check in place, the 105 entries of every test list but
-``tests_soak.list`` were run through ``scripts/run_tests.sh`` and all pass, and
+With this check in place, the entries of every test list but
+``tests_soak.list`` were run through ``scripts/run_tests.sh``. All 105 pass
+apart from ``err_ecc_double_whole_flit``, which fails as listed, and
 so do the 22 entries of ``tests_soak.list``, which ran before the check kept
 causes across a link reset (a change that acts only after a link reset). The
 whole of ``make test`` was not run.
