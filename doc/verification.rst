@@ -355,8 +355,8 @@ check of it is never reached. The test is listed in
 ``dv/tests/known_issues.list``.
 
 With this check in place, the entries of every test list but
-``tests_soak.list`` were run through ``scripts/run_tests.sh``. All 105 pass
-apart from ``err_ecc_double_whole_flit``, which fails as listed, and
+``tests_soak.list`` were run through ``scripts/run_tests.sh``.
+``err_ecc_double_whole_flit`` fails as listed, the other 105 pass, and
 so do the 22 entries of ``tests_soak.list``, which ran before the check kept
 causes across a link reset (a change that acts only after a link reset). The
 whole of ``make test`` was not run.
