@@ -187,7 +187,7 @@ Features
        ``c_tx_drain_new``
    * - SEC-DED on the replay buffer
      - ``err_ecc_single``, ``err_ecc_double``, the replay buffer bench
-     - ``a_read_stopped``, ``a_poison_sent``
+     - ``a_read_stopped``, ``a_poison_last``, ``a_poison_sent``
      - ``c_ecc_corrected_replay``, ``c_ecc_uncorrectable_replay``,
        ``c_poison_sent``
    * - Registers, APB protocol and ``pslverr``
@@ -256,7 +256,7 @@ events they caused.
      - ``c_ecc_corrected_replay``
    * - Uncorrectable upset in a replayed word
      - ``err_ecc_double``, ``csr_ecc_double``, ``cov_counter_saturation``,
-       ``err_ecc_double_whole_flit`` (a known issue, see below)
+       ``err_ecc_double_whole_flit``
      - ``c_ecc_uncorrectable_replay``, ``c_poison_sent``, ``c_fatal_ecc``
    * - Four failed requests, or a non-fresh init timeout
      - ``err_retrain_fatal``, ``case_init_timeout``
@@ -347,12 +347,11 @@ The flit that carries a zeroed word must go out whole, with its CRC inverted,
 before the end declares fatal. The model reports such a flit that is still
 unfinished 8 cycles after the end was taken as fatal, and
 ``err_ecc_double_whole_flit`` (the stimulus of ``err_ecc_double``) makes this a
-failure. It fails on the RTL of this state, which stops the flit after its
-third beat in every test that meets an uncorrectable word (``err_ecc_double``,
-``csr_ecc_double``, ``csr_logs``, ``csr_irq``, ``cov_counter_saturation`` and
-``cov_events_together``), so the inverted CRC never leaves and the model's
-check of it is never reached. The test is listed in
-``dv/tests/known_issues.list``.
+failure. The check found that the end declared fatal as the last beat entered
+its output register, so the beat with the inverted CRC never left. The
+transmit unit now reports the poisoned flit only when the PHY takes that beat,
+and ``a_poison_sent`` of ``tlr_tx_sva`` checks that the report comes with the
+last beat of a flit.
 
 With this check in place, the entries of every test list but
 ``tests_soak.list`` were run through ``scripts/run_tests.sh``.

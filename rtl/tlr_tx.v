@@ -111,6 +111,7 @@ module tlr_tx #(
   reg  [    BEAT_W-1:0] out_data_reg;
   reg                   out_sof_reg;
   reg                   out_init_reg;
+  reg                   out_poison_reg;
   reg  [     CRC_W-1:0] crc_reg;
 
   // Decode link state
@@ -364,7 +365,11 @@ module tlr_tx #(
   wire [BEAT_W-1:0] out_data_next = head_last ? {crc_field, head_data_reg[CRC_LSB-1:0]} :
       head_data_reg;
 
-  assign poison_sent = head_to_out && head_last && head_poison_reg;
+  // Report the poisoned flit once its last beat has left, because the end
+  // stops sending as soon as it is fatal
+  wire poison_last = head_to_out && head_last && head_poison_reg;
+
+  assign poison_sent = out_poison_reg && m_phy_tx_valid && m_phy_tx_ready;
 
   // Register the output stage
   always @(posedge clk) begin
@@ -372,10 +377,12 @@ module tlr_tx #(
       out_valid_reg <= 1'b0;
       out_sof_reg   <= 1'b0;
       out_init_reg  <= 1'b0;
+      out_poison_reg <= 1'b0;
     end else if (head_to_out) begin
       out_valid_reg <= 1'b1;
       out_sof_reg   <= head_first;
       out_init_reg  <= head_is_init;
+      out_poison_reg <= poison_last;
     end else if (!out_stall) begin
       out_valid_reg <= 1'b0;
     end

@@ -41,6 +41,7 @@ module tlr_tx_sva #(
     input wire [2:0] tx_sel,
     input wire       inject_crc,
     input wire       crc_injected,
+    input wire       poison_last,
     input wire       poison_sent,
     input wire       first_pending,
 
@@ -253,12 +254,12 @@ module tlr_tx_sva #(
 
   always_ff @(posedge clk) begin
     if (!rst_n || link_reset || !link_active) poison_seen_reg <= 1'b0;
-    else if (poison_sent) poison_seen_reg <= 1'b1;
+    else if (poison_last) poison_seen_reg <= 1'b1;
   end
 
   a_idle_no_replay :
   assert property (tx_boundary && link_active && tx_sel == SRC_IDLE |->
-      !rewind_pending && (!replay_active || poison_sent || poison_seen_reg))
+      !rewind_pending && (!replay_active || poison_last || poison_seen_reg))
   else $error("idle flit chosen while a replay is pending or running");
 
   a_init_choice :
@@ -330,9 +331,13 @@ module tlr_tx_sva #(
       tx_boundary && inject_crc && (tx_sel == SRC_NEW || tx_sel == SRC_REPLAY))
   else $error("CRC injection on a flit that is not a protocol flit");
 
+  a_poison_last :
+  assert property (poison_last |-> chosen_src == SRC_REPLAY && chosen_poison)
+  else $error("poison found in a clean flit");
+
   a_poison_sent :
-  assert property (poison_sent |-> chosen_src == SRC_REPLAY && chosen_poison)
-  else $error("poison reported for a clean flit");
+  assert property (poison_sent |-> sent && sent_count == 2'd3 && !m_phy_tx_sof)
+  else $error("poison reported on a beat that does not end a flit");
 
   // Cover the transmit choices
   wire choose = tx_boundary && link_active;

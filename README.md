@@ -228,12 +228,6 @@ not done.
   replaces the pending request. The channel model now holds several requests,
   and `err_retry_across_wrap` uses this to damage flits 255 and 0 in both
   directions while the window spans the wrap.
-- An end with an uncorrectable word in a replayed flit declares fatal after
-  the third beat of that flit, so its last beat with the inverted CRC is never
-  sent, where the specification sends the whole flit first. The peer never
-  completes the cut flit, so it delivers nothing from it.
-  `err_ecc_double_whole_flit` fails on it and is listed as a known issue, and
-  the other tests that meet an uncorrectable word only report it.
 - The reference model checks fatal errors against the causes it has seen, but
   it allows causes 1 and 4 from the state that makes them possible and does not
   predict when they must occur. It also counts flits that an end in init may
