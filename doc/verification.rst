@@ -1592,8 +1592,9 @@ libraries from ``FLOW_HOME``.
    * - ``scripts/mutant_reset_proof.sh``
      - A miter of the whole mutated unit against the original, with reset
        asserted in the first cycle and the SRAM macros cut out, checked by ABC
-       ``scorr`` and ``pdr``. A miter that ``scorr`` leaves without registers is
-       decided by one SAT call.
+       ``scorr`` and then interpolation (``int``, two minutes at most) or, if
+       that does not prove it, ``pdr``. A miter that ``scorr`` leaves without
+       registers is decided by one SAT call.
    * - ``scripts/mutant_eqy.sh``
      - eqy with SAT induction, cutting both units at matching registers. It
        cannot see that a changed reset value is overwritten before use.

@@ -112,19 +112,28 @@ YS
 (cd "$build" && yosys -q -l aig.log aig.ys > /dev/null 2>&1) ||
   { echo "proof: ERROR, yosys could not map the miter, see $build/aig.log"; exit 2; }
 
-# Prove that the miter output never rises
-echo "proof: running scorr and pdr"
-(cd "$build" && timeout "${PROOF_TIME_LIMIT:-1800}" yosys-abc \
-  -c "read_aiger miter.aig; print_stats; strash; scorr; print_stats; pdr" > abc.log 2>&1) || true
-grep "i/o =" "$build/abc.log" | sed 's/\x1b\[[0-9;]*m//g; s/^/proof: /' || true
-
+# Prove that the miter output never rises. Interpolation runs first with a
+# short limit, because it closes some miters at once on which pdr runs out of
+# time (M30 once the transmit unit reports a poisoned flit from its output
+# stage). Only its proof is taken, and anything else goes on to pdr.
 verdict=undecided
-grep -q "Property proved" "$build/abc.log" && verdict=proved
-grep -q "was asserted in frame" "$build/abc.log" && verdict=differs
+echo "proof: running scorr and interpolation"
+(cd "$build" && timeout "${PROOF_INT_LIMIT:-120}" yosys-abc \
+  -c "read_aiger miter.aig; strash; scorr; int" > int.log 2>&1) || true
+if grep -q "Property proved" "$build/int.log"; then
+  verdict=proved
+else
+  echo "proof: running scorr and pdr"
+  (cd "$build" && timeout "${PROOF_TIME_LIMIT:-1800}" yosys-abc \
+    -c "read_aiger miter.aig; print_stats; strash; scorr; print_stats; pdr" > abc.log 2>&1) || true
+  grep "i/o =" "$build/abc.log" | sed 's/\x1b\[[0-9;]*m//g; s/^/proof: /' || true
+  grep -q "Property proved" "$build/abc.log" && verdict=proved
+  grep -q "was asserted in frame" "$build/abc.log" && verdict=differs
+fi
 
 # Decide a miter that scorr has left without registers by one SAT call,
 # because pdr reports such a miter as undecided
-latches=$(grep "i/o =" "$build/abc.log" | tail -n 1 | sed -n 's/.*lat = *\([0-9]*\).*/\1/p' || true)
+latches=$(grep "i/o =" "$build/abc.log" 2> /dev/null | tail -n 1 | sed -n 's/.*lat = *\([0-9]*\).*/\1/p' || true)
 if [ "$verdict" = undecided ] && [ "$latches" = 0 ]; then
   echo "proof: scorr removed every register, running sat"
   (cd "$build" && timeout "${PROOF_TIME_LIMIT:-1800}" yosys-abc \
