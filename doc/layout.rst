@@ -7,9 +7,11 @@ flow configuration (``syn/unit.mk``) and the same constraints
 (``syn/unit.sdc``), selected by the unit's module name. The whole ``tlr_top``
 is also laid out flat from its own configuration (``syn/config.mk``) and
 constraints (``syn/constraint.sdc``), which is the only run that times the
-paths between units with their wires. The synthesized ``tlr_top`` is 65,016
-cells, past the 40,000 cells that the flow is expected to take whole, so its
-run is far longer than any unit's and should be started on its own.
+paths between units with their wires. The synthesized ``tlr_top`` is 64,551
+cells (``make synth``), past the 40,000 cells that the flow is expected to
+take whole, so its run is far longer than any unit's and should be started on
+its own. Its detailed routing needs more memory than 20 GB (see Top-level
+layout).
 ``tlr_rbuf`` and ``tlr_top`` contain the four SRAM macros of ``tlr_sram_sp``
 (two ``fakeram7_256x256`` and two ``fakeram7_256x32``). The other units contain
 standard cells only.
@@ -201,13 +203,14 @@ flow's buffers and without fillers. Area includes the macros, and utilization
 is taken over the core. Slacks are in picoseconds, from the routed layout with
 its extracted parasitics. The run time adds up the flow's steps and the peak
 memory is that of the largest step, on a shared 8-core machine. The last
-column gives the port budget that a run used. A unit marked 30% was laid out
-with the earlier budget of 30% of the period on every port, without the hold
-margin, and on RTL before the init hold-off, which it shares with this state.
-A unit marked per port used ``syn/unit_budget.tcl`` and the 15 ps hold margin
-on the RTL of this state. The four small units used the table of this state,
-with its segment margin, and ``tlr_rx`` used the table derived before the
-margin was added.
+column gives the port budget that a run was timed against. Every unit row is
+timed against ``syn/unit_budget.tcl`` of this state with the 15 ps hold
+margin. The four small units were laid out on it. ``tlr_rx`` and ``tlr_tx``
+were laid out on the table derived before the segment margin was added and
+then timed again, by the corner script of ``make pnr``, against the table of
+this state. ``tlr_tx`` was laid out on the RTL before its output stage learned
+to report a poisoned flit only once its last beat has left, which adds one
+register and one gate to the unit.
 
 .. list-table:: Laid-out designs
    :header-rows: 1
@@ -226,25 +229,25 @@ margin was added.
      - Peak (GB)
      - Budget
    * - ``tlr_top``
-     - 69,523 and 4 macros
-     - 16,450
+     - 70,028 and 4 macros
+     - 16,512
      - 41%
-     - +86.3
-     - +18.1
-     - +439.1
-     - +15.0
+     - +52.6
+     - +22.1
+     - +437.6
+     - +16.0
      - not routed
      - not routed
-     - 72 to global routing
-     - 24 (stopped)
+     - 86 to global routing
+     - 2.2 to global routing
      - Top
    * - ``tlr_rx``
      - 32,280
      - 4,856
      - 42%
-     - +12.3
+     - +50.4
      - +10.5
-     - +88.8
+     - +126.9
      - +14.9
      - 0
      - 0
@@ -252,31 +255,31 @@ margin was added.
      - 11.5
      - Per port
    * - ``tlr_rbuf``
-     - 21,585 and 4 macros
-     - 9,047
+     - 22,166 and 4 macros
+     - 9,123
      - 36%
-     - +418
-     - +44
-     - +573
-     - +1
+     - -73.9
+     - +31.3
+     - +119.6
+     - +5.7
      - 0
      - 0
-     - 114
-     - 9.8
-     - 30%
+     - 151
+     - 10.4
+     - Per port
    * - ``tlr_tx``
-     - 15,352
-     - 2,281
+     - 15,561
+     - 2,296
      - 43%
-     - +234
-     - +29
-     - +515
-     - +19
+     - +39.6
+     - +25.1
+     - +156.5
+     - +15.5
      - 0
      - 0
      - 113
-     - 5.1
-     - 30%
+     - 5.8
+     - Per port
    * - ``tlr_csr``
      - 2,904
      - 368
@@ -333,14 +336,15 @@ margin was added.
 Top-level layout
 ~~~~~~~~~~~~~~~~
 
-The flat ``tlr_top`` has been laid out once, on the RTL before the init
-hold-off, with six threads. It was placed, its clock tree was built and it was
-globally routed, which took 72 minutes in all, with 35 minutes in global
-routing. Its row above gives the timing estimated from the global routes
-(``TIMING_STAGE=grt``), not from extracted parasitics. The worst setup path
-is the top's own APB read path from ``s_apb_paddr`` to ``s_apb_prdata``,
-which has only the 750 ps that the two 30% port budgets leave. The worst hold
-slack is the 15 ps margin of the hold repair.
+The flat ``tlr_top`` was laid out twice, with six threads. The row above is
+the second run, on the RTL of this state before the transmit unit's poison
+report moved to its output stage. It was placed, its clock tree was built and
+it was globally routed, and its row gives the timing estimated from the global
+routes (``TIMING_STAGE=grt``), not from extracted parasitics. The worst setup
+path runs from the ``rst_n`` input port, with the 30% budget of a top port,
+into the replay FIFO of ``tlr_rbuf``. The worst hold slack is near the 15 ps
+margin of the hold repair, on ``s_phy_rx_data`` into ``in_data_reg`` of
+``tlr_rx``.
 
 The worst paths between two units, from the same global routes, are these.
 
@@ -352,33 +356,40 @@ The worst paths between two units, from the same global routes, are these.
      - From
      - To
    * - WC setup
-     - +360.8
-     - ``u_rbuf`` ``ack_ptr[1]``
-     - ``u_tx`` ``head_data_reg[462]``
+     - +462.6
+     - ``u_rx`` ``rx_seq[0]``
+     - ``u_rbuf`` FIFO ``mem_reg[0][291]``
    * - WC hold
-     - +101.3
-     - ``u_tx`` ``head_data_reg[112]``
-     - ``u_rbuf`` SRAM ``wd_in[112]``
+     - +100.0
+     - ``u_tx`` ``head_data_reg[300]``
+     - ``u_rbuf`` SRAM ``wd_in[44]``
    * - BC setup
-     - +1,097.9
-     - ``u_rbuf`` ``ack_ptr[1]``
-     - ``u_tx`` ``head_data_reg[483]``
+     - +1,134.3
+     - ``u_rx`` ``rx_seq[0]``
+     - ``u_rbuf`` FIFO ``mem_reg[0][322]``
    * - BC hold
-     - +15.0
-     - ``u_tx`` ``head_data_reg[99]``
-     - ``u_rbuf`` SRAM ``wd_in[99]``
+     - +21.1
+     - ``u_tx`` ``head_data_reg[300]``
+     - ``u_rbuf`` SRAM ``wd_in[44]``
 
+The first run, on the RTL before the init hold-off, gave +86.3 ps and +18.1 ps
+at WC and +439.1 ps and +15.0 ps at BC, and +360.8 ps on its worst path between
+units at WC setup (from ``u_rbuf`` ``ack_ptr`` to ``u_tx`` ``head_data_reg``).
 Every path from the receive verdict in ``tlr_rx`` through ``tlr_rrsm`` into
-the head register of ``tlr_tx`` therefore has at least 360 ps to spare at the
-slow corner with its estimated wires, and no path between units needs a repair
-in the RTL on this evidence.
+``tlr_tx`` and ``tlr_rbuf`` therefore has at least 360 ps to spare at the slow
+corner with its estimated wires, and no path between units needs a repair in
+the RTL on this evidence.
 
-Detailed routing did not finish. With six threads the router held 21 GB by its
-own count and 24 GB of resident memory, all of the machine's, at 70% of its
-first pass after 40 minutes, with 6,639 violations still open, and it was
-stopped. The flat top therefore does not fit in 20 GB with six router threads.
-Detailed routing with fewer threads from the saved global routes, or the
-flow's hierarchical mode, has not been tried.
+Detailed routing did not finish, and the second run was not routed. In the
+first run the router held 21 GB by its own count and 24 GB of resident
+memory, all of the machine's, at 70% of its first pass after 40 minutes, with
+6,639 violations still open, and it was stopped. The router's memory grows
+with the share of the design it has routed and with the design's size. The
+32,280 cells of ``tlr_rx`` take 3.9 GB at 10% of the first pass with four
+threads, with or without ``MALLOC_ARENA_MAX=2``, and 10 GB at its end, against
+9.3 GB for the flat top at 10% with six. A flat top of about 70,000 cells
+therefore needs more than the 20 GB that a layout may take here. A routing
+of the top with fewer threads was not run to its end.
 
 Units
 ~~~~~
@@ -398,19 +409,31 @@ less setup slack at WC than before, on its path from ``tx_sel`` to the
 ``timer`` register, because its budget from ``tx_sel`` is 28.5 ps shorter on
 the new table.
 
-``tlr_rx`` was laid out again with its per-port budget and the hold margin,
-and meets every target. The hold miss of its earlier run (-0.7 ps at WC on
+``tlr_rx`` was laid out with its per-port budget and the hold margin, and
+meets every target. The hold miss of its earlier run (-0.7 ps at WC on
 ``s_phy_rx_data`` into ``in_data_reg``) is gone, and the same paths now have
-+10.5 ps, the worst hold slack of the unit. Its worst setup path runs from the
-``rx_seq`` register to its output port, whose budget leaves it +12.3 ps. Its
-detailed routing was stopped once by the machine's memory limit, while the flat
-top was routing beside it, and resumed from global routing. The run time adds
-up the steps of both attempts.
++10.5 ps, the worst hold slack of the unit. It was laid out on the table
+before the segment margin, where its worst setup path, from the ``rx_seq``
+register to its output port, had +12.3 ps. The table of this state gives that
+port 38 ps more, so the same layout has +50.4 ps there. Its detailed routing
+was stopped once by the machine's memory limit, while the flat top was routing
+beside it, and resumed from global routing. The run time adds up the steps of
+both attempts.
 
-``tlr_rbuf`` and ``tlr_tx`` were not laid out again. Their rows are from the
-30% budget, and they have not been checked against their per-port budgets,
-which are tighter than 30% on some ports. For example, ``tlr_tx`` has 482 ps
-from ``rrsm_ack_seq`` to its registers, where it had 1,313 ps before, against
-210 ps in the synthesized top. The detailed routing of ``tlr_rbuf`` was stopped
-once by the machine's memory limit and resumed from global routing, and its
-run time counts only the resumed step.
+``tlr_tx`` was laid out on its per-port budget of the table before the segment
+margin (+33.8 ps at WC setup and +25.1 ps at WC hold there) and meets every
+target on the table of this state. Its RTL lacks the output-stage poison
+register of this state.
+
+``tlr_rbuf`` misses WC setup by 73.9 ps (TNS -91,177 ps) on its per-port
+budget, on paths from the ``replay_pop`` input into the registers of the
+replay FIFO, and meets every other target. The table of this state gives
+``replay_pop`` an arrival of 1,493.2 ps, which leaves 382 ps for a pop that
+enables over a thousand FIFO flops. The synthesized delay from which the
+budget is derived has no buffer tree for that fan-out, and the 50 ps margin
+does not cover it. On the table before the margin, on which the unit was laid
+out, it missed by 53 ps. In the global-routed flat top the whole chain, from
+the ``rst_n`` input through ``rx_retry_req`` and ``rewind_pending`` into the
+FIFO, has +52.6 ps. A repair needs a register on the pop inside ``tlr_rbuf``,
+which delays the start of every replay by a cycle, or a budget that counts
+fan-out. Neither has been tried.

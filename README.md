@@ -107,8 +107,8 @@ fails a test that misses one.
 | Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 13 of 13 tasks pass in 771 s on two cores: P1 proved by induction (marked flit, A to B) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, and five witness tasks reached, one of them a delivery after a wrap and a replay | `make formal` |
 | Deep proofs | every task passes | 3 of 3 pass in 1,443 s on one job: P1 bounded at 60 cycles with both packers and faults from reset, witnesses of a delivery after a wrap and of a retry across one. P7 (deadlock freedom) not proven | `make formal-deep` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 3,697 s on two cores. M32, the row for the sequence wrap, is killed by `err_both_directions`, and no proof kills it | `make mutants` |
-| Cells after synthesis, ASAP7 | none set | 64,701 (64,697 standard cells, 4 macros) | `make synth` |
-| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +273.6 ps | `make synth` |
+| Cells after synthesis, ASAP7 | none set | 64,551 (64,547 standard cells, 4 macros) | `make synth` |
+| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +247.1 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
 | `err_random` (seed 101) and `err_ecc_single` (seed 152) on the synthesized netlist | pass | pass | `make gls` |
 | Message model and escalation run | pass | pass (3.1 million and 1.6 million states, 173 s and 95 s) | `make model` |
@@ -141,55 +141,71 @@ and `make pnr` prints the table (`scripts/pnr_table.py`).
 
 | Design | Cells | Area (um2) | Util. | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result | Budget |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tlr_top` | 69,523 and 4 macros | 16,450 | 41% | +86.3 | +18.1 | +439.1 | +15.0 | not routed | not routed | global routing only | top |
-| `tlr_rx` | 32,280 | 4,856 | 42% | +12.3 | +10.5 | +88.8 | +14.9 | 0 | 0 | met | per port |
-| `tlr_rbuf` | 21,585 and 4 macros | 9,047 | 36% | +418 | +44 | +573 | +1 | 0 | 0 | met | 30% |
-| `tlr_tx` | 15,352 | 2,281 | 43% | +234 | +29 | +515 | +19 | 0 | 0 | met | 30% |
+| `tlr_top` | 70,028 and 4 macros | 16,512 | 41% | +52.6 | +22.1 | +437.6 | +16.0 | not routed | not routed | global routing only | top |
+| `tlr_rx` | 32,280 | 4,856 | 42% | +50.4 | +10.5 | +126.9 | +14.9 | 0 | 0 | met | per port |
+| `tlr_rbuf` | 22,166 and 4 macros | 9,123 | 36% | -73.9 | +31.3 | +119.6 | +5.7 | 0 | 0 | WC setup missed | per port |
+| `tlr_tx` | 15,561 | 2,296 | 43% | +39.6 | +25.1 | +156.5 | +15.5 | 0 | 0 | met | per port |
 | `tlr_csr` | 2,904 | 368 | 42% | +89.0 | +60.1 | +157.4 | +41.5 | 0 | 0 | met | per port |
 | `tlr_lrsm` | 351 | 40 | 49% | +7.0 | +31.1 | +105.3 | +26.6 | 0 | 0 | met | per port |
 | `tlr_rrsm` | 696 | 76 | 44% | +42.5 | +44.3 | +130.3 | +31.7 | 0 | 0 | met | per port |
 | `tlr_init` | 613 | 69 | 46% | +53.2 | +47.2 | +245.1 | +33.3 | 0 | 0 | met | per port |
 
-The `tlr_top` row is timed from its global routes (`TIMING_STAGE=grt`), on the
-RTL before the init hold-off, because its detailed routing took all of the
-machine's memory and was stopped (see Known issues). Its worst path between
-two units has +360.8 ps at WC setup (from `u_rbuf` `ack_ptr` to `u_tx`
-`head_data_reg`), +101.3 ps at WC hold, +1,097.9 ps at BC setup and +15.0 ps
-at BC hold, so the path from the receive verdict through `tlr_rrsm` into the
-head register of `tlr_tx` needs no repair in the RTL. The top's worst setup
-path is its own APB read path from `s_apb_paddr` to `s_apb_prdata`. The units
-marked per port were laid out on this state with `syn/unit_budget.tcl` and
-the 15 ps hold margin. The four small units used the table with the 50 ps
-segment margin, and `tlr_rx` used the table derived before it. The units marked 30% were laid out with the earlier
-budget of 30% of the period on every port, without the hold margin, on RTL
-that they share with this state.
+The `tlr_top` row is timed from its global routes (`TIMING_STAGE=grt`),
+because its detailed routing needs more memory than the machine has (see
+Known issues). Its worst path between two units has +462.6 ps at WC setup
+(from `u_rx` `rx_seq` to the replay FIFO of `u_rbuf`), +100.0 ps at WC hold,
++1,134.3 ps at BC setup and +21.1 ps at BC hold, so no path between units
+needs a repair in the RTL. Every unit row is timed against the budget table of
+this state by the corner script of `make pnr`, which applies the committed
+constraints to the routed database. `tlr_rx`, `tlr_rbuf` and `tlr_tx` were
+laid out on the table before the 50 ps segment margin, and the four small
+units on this one.
+`tlr_top` and `tlr_tx` were laid out on the RTL before the transmit unit's
+poison report moved to its output stage (one register and one gate).
 
 ## Known issues
 
 Each line is a missed target, a test that fails, a weakness found or a check
 not done.
 
-- The flat layout of `tlr_top` has not been routed, so `make pnr` does not
-  pass. Its first run, on the RTL before the init hold-off, placed 69,523
-  standard cells and the four macros at 41% utilization and finished global
-  routing. Timed from the global routes (`TIMING_STAGE=grt`, see
-  `doc/layout.rst`), the worst setup and hold slack are +86.3 ps and +18.1 ps
-  at WC and +439.1 ps and +15.0 ps at BC, and the worst path between two units
-  is +360.8 ps at WC setup (from `u_rbuf` `ack_ptr` to `u_tx`
-  `head_data_reg`), +101.3 ps at WC hold, +1,097.9 ps at BC setup and +15.0 ps
-  at BC hold. Detailed routing with six threads had reached 24 GB, all of the
-  machine's memory, at 70% of its first pass after 40 minutes with 6,639
-  violations open, and was stopped. So the flat top does not fit in 20 GB with
-  six router threads. Detailed routing with fewer threads from the saved global
-  routes, or the flow's hierarchical mode, has not been tried.
-- `tlr_rbuf` and `tlr_tx` have not been laid out with their per-port budgets,
-  which are tighter than 30% of the period on some ports, or with the hold
-  margin. Their rows are from earlier runs with 30% on every port.
+- `tlr_top` has no routed layout, so `make pnr` does not pass and the block is
+  not released. Two attempts were made. The flat top, laid out on the RTL
+  before the transmit unit's poison report moved to its output stage, reaches
+  global routing in 86 minutes and 2.2 GB with 70,028 cells and the four
+  macros. Its best figures, timed from the global routes, are +52.6 ps WC
+  setup (from `rst_n` into the replay FIFO of `u_rbuf`), +22.1 ps WC hold,
+  +437.6 ps BC setup and +16.0 ps BC hold, with +462.6 ps on the worst path
+  between units. Its detailed routing needs more than the 20 GB a layout may
+  take: an earlier run held 24 GB, all of the machine's memory, at 70% of its
+  first pass, and the router's memory follows the routed share of the design.
+  The stock flow's hierarchical mode, with each unit's routed layout as a
+  block, was also tried outside this state's scripts. It reached global
+  routing in 22 minutes and 1.4 GB, but missed WC setup by 115.3 ps on a
+  path from the `rst_n` input through `tlr_rx`, `tlr_rrsm` and `tlr_tx` into
+  `tlr_rbuf`. Its worst path between units (from `rx_seq` to `replay_pop`)
+  met WC setup by 56.9 ps with 216.7 ps of wire against the 180 ps allowed,
+  and the units' supply pins lie under their own metal where the top's power
+  grid cannot reach them. Its detailed routing passed 5 GB before
+  10% of its first pass and was stopped. It is not part of this state.
+- `tlr_rbuf` misses WC setup by 73.9 ps (TNS -91,177 ps) on its per-port
+  budget, from the `replay_pop` input into the replay FIFO registers, so
+  `make pnr` fails for it as well. The budget gives that input an arrival of
+  1,493.2 ps, which leaves 382 ps for a pop that enables over a thousand FIFO
+  flops, and the flow's buffering of that fan-out is not in the synthesized
+  delay the budget is derived from. The path is the tail of the tightest
+  chain between units (from the `rst_n` input through `rx_retry_req` and
+  `rewind_pending`), which has +52.6 ps in the global-routed flat top. It was
+  laid out on the table before the segment margin, where it missed by 53 ps.
+  A repair needs either a register on the pop inside `tlr_rbuf`, at the cost
+  of one cycle of replay start that the recovery target (165 of 168 cycles
+  worst) may not allow, or a budget that counts fan-out. Neither was tried.
 - The 50 ps segment margin of the port budgets leaves 11.5 ps of flat slack
   on the tightest path, from the reset input through `rx_retry_req`,
   `rewind_pending` and `replay_pop` into `tlr_rbuf`. `tlr_rx`, `tlr_rbuf` and
-  `tlr_tx` have not been laid out on the table with the margin, which is
-  tighter than the one before on some of their ports.
+  `tlr_tx` were laid out on the table before the margin and are timed against
+  this one.
+- `tlr_lrsm` meets WC setup by only 7.0 ps on its port-to-port path from
+  `rx_lost` to `lrsm_req`, because the flow repairs timing only to zero slack.
 - `.ci/run` took 6,139 s on two cores, more than the 90 minutes aimed at
   for two cores, though inside CI's limit of 120 minutes. It was measured with
   layout runs on the machine's other six cores. `make mutants` took 3,697 s
@@ -262,16 +278,19 @@ not done.
 - A first beat offered while idle flits are being sent waits for the next flit
   boundary, so the time from valid to the PHY is 2 to 5 cycles. The time from
   acceptance is always 2.
-- The pair, quiet, deep and marked-flit harnesses each repeat the block that
-  instantiates the two ends, their channel and their APB set-up, and the quiet
-  SRAM models are variants of the pair ones. They were not merged, because
-  every proof would have to be run again.
+- The quiet harness's SRAM models are variants of the pair ones. After the
+  two-end block moved into `tlr_fv_two_end`, `quiet_bmc` takes 570 s in
+  `make formal` on two jobs, against 378 s before, although ABC shows the two
+  models sequentially equivalent. The marked-flit model was not shown
+  equivalent to its earlier form, and its proof and its two deliberate test
+  bugs were run again instead.
 
 ## Release
 
 This state is not release 1.0. Lint, elab, test, coverage, formal and
-mutants pass in CI, `make gls` passes, and the tests, the models and the proofs
-have found no data corruption or hang. `make pnr` fails: the flat `tlr_top`
-is not routed, and `tlr_rbuf` and `tlr_tx` have not been laid out with their
-per-port budgets. `tlr_rx` now
-meets hold at both corners. Deadlock freedom (P7) is not proven.
+mutants pass in CI, and the tests, the models and the proofs have found no
+data corruption or hang. `make pnr` fails, because `tlr_top` has no routed
+layout and `tlr_rbuf` misses WC setup on its per-port budget (see Known
+issues). The other six units meet every target, and `tlr_rx` meets hold at
+both corners. Deadlock freedom (P7) is not
+proven.
