@@ -279,8 +279,8 @@ Results
 -------
 
 The table below is the ``make formal`` step of one run of ``.ci/run`` on this
-repository under ``taskset -c 6,7``, so that ``nproc`` reported two cores and
-the script ran two tasks at a time. It took 771 s in all. Layout runs shared
+repository under ``taskset -c 5,6,7``, so that ``nproc`` reported three cores
+and the script ran three tasks at a time. It took 545 s in all. Layout runs shared
 the machine's other cores, so the times are longer than on an idle machine
 and vary from run to run. Each ``.sby`` file holds the time limit of its
 tasks: 900 s, and 600 s for ``mark_prove``.
@@ -298,20 +298,20 @@ tasks: 900 s, and 600 s for ``mark_prove``.
      - reach
      - 128
      - REACHED
-     - 402
-     - 399
+     - 358
+     - 353
    * - ``quiet_bmc``
      - bounded
      - 85
      - PASS
-     - 378
-     - 376
+     - 489
+     - 472
    * - ``quiet_reach``
      - reach
      - 85
      - REACHED
-     - 27
-     - 26
+     - 22
+     - 21
    * - ``rbuf_prove``
      - induction
      - unbounded
@@ -322,56 +322,56 @@ tasks: 900 s, and 600 s for ``mark_prove``.
      - induction
      - unbounded
      - PASS
-     - 251
-     - 240
+     - 154
+     - 154
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 51
-     - 50
+     - 56
+     - 58
    * - ``end_reach``
      - reach
      - 40
      - REACHED
+     - 41
      - 42
-     - 43
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 41
-     - 40
+     - 46
+     - 47
    * - ``rx_reach``
      - reach
      - 24
      - REACHED
      - 6
-     - 5
+     - 6
    * - ``pair_bmc``
      - bounded
      - 36
      - PASS
-     - 92
-     - 97
+     - 115
+     - 118
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 87
-     - 85
+     - 102
+     - 104
    * - ``pair_recovery``
      - reach
      - 40
      - REACHED
-     - 109
-     - 106
+     - 96
+     - 101
    * - ``mark_prove``
      - induction
      - unbounded
      - PASS
-     - 47
-     - 48
+     - 66
+     - 67
 
 The deep tasks below were measured with ``make formal-deep FORMAL_JOBS=1`` on
 this state, which took 1,443 s in all. Other work shared the 8-core machine at

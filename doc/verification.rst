@@ -769,61 +769,61 @@ direction.
      - 1, 0, 1
      - random, gaps up to 11
      - 21,000
-     - 164 (52)
+     - 165 (45)
    * - 1003
      - 80, 3
      - 2, 0, 1
      - pattern, gaps up to 10
      - 24,000
-     - 117 (66)
+     - 117 (56)
    * - 1004
      - 72, 53
      - 1, 2, 1
      - burst, gaps up to 14
      - 20,000
-     - 161 (42)
+     - 170 (40)
    * - 1005
      - 64, 64
      - 1, 2, 0
      - pattern, always offering
      - 22,000
-     - 160 (39)
+     - 160 (32)
    * - 1006
      - 53, 91
      - 0, 2, 1
      - pattern, gaps up to 9
      - 20,000
-     - 176 (53)
+     - 176 (39)
    * - 1007
      - 27, 73
      - 1, 0, 1
      - none, always offering
      - 24,000
-     - 130 (31)
+     - 130 (23)
    * - 1008
      - 64, 64
      - 2, 1, 4
      - none, gaps up to 5
      - 22,000
-     - 158 (11)
+     - 158 (10)
    * - 1009
      - 61, 58
      - 1, 1, 1
      - burst, gaps up to 10
      - 24,000
-     - 150 (40)
+     - 161 (31)
    * - 1010
      - 20, 92
      - 2, 0, 1
      - burst, always offering
      - 24,000
-     - 145 (61)
+     - 153 (52)
    * - 1011
      - 64, 64
      - 2, 2, 0
      - pattern, gaps up to 5
      - 20,000
-     - 156 (21)
+     - 156 (26)
    * - 1012
      - 6, 24
      - 2, 2, 3
@@ -835,49 +835,49 @@ direction.
      - 2, 2, 4
      - none, gaps up to 3
      - 23,000
-     - 206 (52)
+     - 206 (50)
    * - 1014
      - 64, 64
      - 2, 2, 1
      - pattern, always offering
      - 21,000
-     - 156 (45)
+     - 156 (51)
    * - 1015
      - 86, 44
      - 1, 0, 2
      - random, always offering
      - 20,000
-     - 165 (38)
+     - 166 (39)
    * - 1016
      - 72, 68
      - 2, 2, 3
      - none, gaps up to 2
      - 24,000
-     - 170 (32)
+     - 170 (46)
    * - 1017
      - 64, 64
      - 0, 1, 0
      - random, gaps up to 4
      - 20,000
-     - 163 (26)
+     - 162 (24)
    * - 1018
      - 54, 45
      - 1, 1, 4
      - none, gaps up to 6
      - 20,000
-     - 130 (47)
+     - 130 (49)
    * - 1019
      - 41, 37
      - 1, 1, 2
      - burst, gaps up to 10
      - 23,000
-     - 112 (45)
+     - 119 (48)
    * - 1020
      - 64, 64
      - 1, 2, 4
      - none, gaps up to 16
      - 22,000
-     - 158 (30)
+     - 158 (33)
 
 The recovery figures of seeds with a channel longer than 64 cycles are above
 168 cycles, as two channel delays plus 40 cycles allow, and are not checked
@@ -905,37 +905,37 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_src_init``
      - ``tlr_tx_sva``
      - An init flit chosen at a flit boundary in init
-     - 36,400
+     - 48,543
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_src_retry_req``
      - ``tlr_tx_sva``
      - A retry request chosen
-     - 2,230
+     - 2,301
      - ``case_idle_retry_quiet``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 46 more
    * - ``c_src_retry_ack``
      - ``tlr_tx_sva``
      - A retry acknowledge chosen
-     - 2,737
+     - 2,858
      - ``case_ack_during_replay``, ``case_idle_retry_quiet``, ``case_init_timeout`` and 41 more
    * - ``c_src_replay``
      - ``tlr_tx_sva``
      - A replayed flit chosen
-     - 61,941
+     - 62,409
      - ``case_ack_during_replay``, ``case_init_timeout``, ``case_link_drop_mid_flit`` and 36 more
    * - ``c_src_new``
      - ``tlr_tx_sva``
      - A new flit from ``s_tx`` chosen
-     - 1,378,796
+     - 1,383,846
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 65 more
    * - ``c_src_idle``
      - ``tlr_tx_sva``
      - An idle flit chosen
-     - 399,334
+     - 421,528
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_req_window_full_stalled``
      - ``tlr_tx_sva``
      - A retry request chosen while the window is full and ``s_tx`` holds a beat that is not taken
-     - 35
+     - 38
      - ``cov_request_full_window``
    * - ``c_crc_injected_new``
      - ``tlr_tx_sva``
@@ -950,7 +950,7 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_poison_sent``
      - ``tlr_tx_sva``
      - A flit with an uncorrectable word sent
-     - 8
+     - 9
      - ``cov_counter_saturation``, ``csr_ecc_double``, ``csr_irq`` and 2 more
    * - ``c_tx_stray_beat``
      - ``tlr_tx_sva``
@@ -960,17 +960,17 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_tx_cut_flit``
      - ``tlr_tx_sva``
      - A flit on ``m_phy_tx`` cut short by a link state change
-     - 267
+     - 264
      - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a`` and 27 more
    * - ``c_tx_drain_new``
      - ``tlr_tx_sva``
      - Beats of a new flit written to the buffer after the link left active
-     - 313
+     - 311
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``err_drop_in_bring_up`` and 2 more
    * - ``c_rx_cut_flit``
      - ``tlr_rx_sva``
      - A start mark inside a received flit (framing error)
-     - 144
+     - 142
      - ``case_link_drop_first_bringup_a``, ``case_link_drop_first_bringup_c``, ``case_link_drop_mid_flit`` and 20 more
    * - ``c_rx_stray_beat``
      - ``tlr_rx_sva``
@@ -980,7 +980,7 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_rx_bad_crc``
      - ``tlr_rx_sva``
      - A received flit with a bad CRC
-     - 2,230
+     - 2,307
      - ``case_idle_retry_quiet``, ``case_replay_error_after_retrain``, ``case_request_after_delivery`` and 31 more
    * - ``c_rx_reserved_type``
      - ``tlr_rx_sva``
@@ -990,47 +990,47 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_rx_corrupt_retry_req``
      - ``tlr_rx_sva``
      - A received retry request with a bad CRC
-     - 15
+     - 14
      - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_request``
    * - ``c_rx_corrupt_retry_ack``
      - ``tlr_rx_sva``
      - A received retry acknowledge with a bad CRC
-     - 10
+     - 9
      - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_ack`` and 1 more
    * - ``c_rx_duplicate``
      - ``tlr_rx_sva``
      - A good duplicate protocol flit discarded
-     - 5,613
+     - 5,531
      - ``case_ack_during_replay``, ``case_init_timeout``, ``case_link_drop_mid_flit`` and 13 more
    * - ``c_rx_lost``
      - ``tlr_rx_sva``
      - A lost flit detected
-     - 61,289
+     - 63,300
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain`` and 32 more
    * - ``c_rx_idle_match``
      - ``tlr_rx_sva``
      - A good idle flit carrying the expected number
-     - 382,187
+     - 401,408
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_retry_success``
      - ``tlr_lrsm_sva``
      - A retry closed by delivery or a matching idle
-     - 2,042
+     - 2,089
      - ``case_idle_retry_quiet``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 35 more
    * - ``c_bad_before_ack``
      - ``tlr_lrsm_sva``
      - A failure counted while the retry acknowledge is awaited
-     - 61,328
+     - 63,342
      - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``case_reset_skips_phase0`` and 34 more
    * - ``c_replay_hit``
      - ``tlr_lrsm_sva``
      - A failure in the replay after the retry acknowledge (error in a replayed flit)
-     - 211
+     - 219
      - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 10 more
    * - ``c_timeout_reissue``
      - ``tlr_lrsm_sva``
      - A retry request reissued on timeout
-     - 23
+     - 27
      - ``err_corrupt_request``, ``err_repeated_requests``, ``err_spurious_request``
    * - ``c_retrain_after_four_tries``
      - ``tlr_lrsm_sva``
@@ -1055,12 +1055,12 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_request_served``
      - ``tlr_rrsm_sva``
      - A retry request received in active
-     - 2,201
+     - 2,268
      - ``case_ack_during_replay``, ``case_idle_retry_quiet``, ``case_init_timeout`` and 41 more
    * - ``c_rewind_at_activate``
      - ``tlr_rrsm_sva``
      - An activation replay from the peer's expected number
-     - 582
+     - 590
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_rewind_target_passed``
      - ``tlr_rrsm_sva``
@@ -1085,27 +1085,27 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_window_full``
      - ``tlr_rbuf_sva``
      - The window full
-     - 165,725
+     - 168,676
      - ``cov_request_full_window``, ``err_ack_wrap``, ``err_corrupt_request`` and 3 more
    * - ``c_ack_wrap_full``
      - ``tlr_rbuf_sva``
      - An acknowledge that wraps past the top of the sequence space with the window full
-     - 762
+     - 766
      - ``cov_request_full_window``, ``one_way``, ``window`` and 1 more
    * - ``c_ack_in_replay``
      - ``tlr_rbuf_sva``
      - An acknowledge that frees entries during a replay
-     - 6,339
+     - 6,263
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``cov_activate_tries_max`` and 22 more
    * - ``c_rewind_in_replay``
      - ``tlr_rbuf_sva``
      - A rewind while a replay runs
-     - 433
+     - 441
      - ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 7 more
    * - ``c_ecc_inject_single``
      - ``tlr_rbuf_sva``
      - A single-bit ECC injection written
-     - 4,006
+     - 4,017
      - ``csr_counters``, replay buffer bench
    * - ``c_ecc_inject_double``
      - ``tlr_rbuf_sva``
@@ -1115,27 +1115,27 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_ecc_corrected_replay``
      - ``tlr_rbuf_sva``
      - A single-bit upset corrected during a replay
-     - 375
+     - 376
      - ``case_link_drop_bringup_after_link_reset``, ``cov_fatal_clear_meets_event``, ``csr_counters`` and 2 more
    * - ``c_ecc_uncorrectable_replay``
      - ``tlr_rbuf_sva``
      - A double-bit upset read during a replay
-     - 65
+     - 66
      - ``case_link_drop_bringup_after_link_reset``, ``cov_counter_saturation``, ``cov_fatal_clear_meets_event`` and 5 more
    * - ``c_fifo_full``
      - ``tlr_fifo_sva``
      - The replay FIFO full
-     - 15,595
+     - 17,364
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain`` and 10 more
    * - ``c_down_to_init``
      - ``tlr_init_sva``
      - Link state down to init
-     - 563
+     - 571
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_init_to_active``
      - ``tlr_init_sva``
      - Link state init to active
-     - 594
+     - 602
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_init_to_down``
      - ``tlr_init_sva``
@@ -1170,7 +1170,7 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_active_to_fatal``
      - ``tlr_init_sva``
      - Link state active to fatal
-     - 62
+     - 63
      - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 15 more
    * - ``c_retrain_to_init``
      - ``tlr_init_sva``
@@ -1215,7 +1215,7 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_fatal_ecc``
      - ``tlr_init_sva``
      - Fatal cause 6
-     - 8
+     - 9
      - ``cov_counter_saturation``, ``csr_ecc_double``, ``csr_irq`` and 2 more
    * - ``c_fatal_causes_together``
      - ``tlr_init_sva``
@@ -1230,7 +1230,7 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_active_ignores_phase1``
      - ``tlr_init_sva``
      - A phase 1 init flit ignored by an active end
-     - 9,158
+     - 10,267
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_active_phase0_restart``
      - ``tlr_init_sva``
@@ -1310,23 +1310,28 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_irq``
      - ``tlr_csr_sva``
      - ``irq`` high
-     - 7,599,226
+     - 7,839,678
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_both_retry_open``
      - ``tlr_pair_cover``
      - Both ends with a retry open
-     - 10,499
+     - 12,096
      - ``case_init_timeout``, ``err_both_directions``, ``err_corrupt_request`` and 6 more
    * - ``c_both_replaying``
      - ``tlr_pair_cover``
      - Both ends replaying
-     - 16,008
+     - 17,313
      - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_mid_flit`` and 7 more
    * - ``c_both_bad_with_retry_open``
      - ``tlr_pair_cover``
      - A bad flit at either end while both retries are open
-     - 27
+     - 46
      - ``err_retrain_in_replay``, ``framing_cut``
+   * - ``c_request_across_wrap``
+     - ``tlr_pair_cover``
+     - A retry request reaches an end whose window spans the sequence wrap
+     - 249
+     - ``err_retry_across_wrap`` and 13 other runs
 
 Code coverage
 -------------
@@ -1381,7 +1386,7 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` in one run of ``.ci/run``
-on this repository: 124 top-level test runs and six runs of the replay buffer
+on this repository: 128 top-level test runs and six runs of the replay buffer
 bench, with the one exclusion above.
 
 .. list-table::
@@ -1394,7 +1399,7 @@ bench, with the one exclusion above.
      - Branches
      - Branch coverage
    * - ``tlr_tx``
-     - 93 of 93
+     - 95 of 95
      - 100.0%
      - 61 of 61
      - 100.0%
@@ -1434,21 +1439,15 @@ bench, with the one exclusion above.
      - 70 of 70
      - 100.0%
    * - Total
-     - 642 of 642
+     - 644 of 644
      - 100.0%
      - 308 of 308
      - 100.0%
 
-All 85 cover points of that run were hit, including the five of the
+All 86 cover points of that run were hit, including the five of the
 single-cycle corner tests (``c_request_at_activate``,
 ``c_inject_write_at_clear``, ``c_ecc_write_at_clear``, ``c_events_together``
-and ``c_fatal_causes_together``).
-
-``c_request_across_wrap`` was added after that run, and ``make coverage`` has
-not been run with it. In a build with the coverage options of ``make test``,
-running the 105 entries of every test list but ``tests_soak.list`` through
-``scripts/run_tests.sh``, it was hit in 16 runs, the three seeds of
-``err_retry_across_wrap`` among them.
+and ``c_fatal_causes_together``) and ``c_request_across_wrap``.
 
 Full coverage here means that every block and
 every decision arm ran at least once. It does not mean that every condition

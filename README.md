@@ -96,15 +96,15 @@ fails a test that misses one.
 | First beat on `s_tx` to first beat on `m_phy_tx`, error-free | at most 2 cycles | 2 cycles | `make test` (`full_rate`) |
 | Last received beat to first beat on `m_rx` | at most 3 cycles | 3 cycles | `make test` (every test) |
 | Offered PHY flit slots filled by a delivered protocol flit, per direction, error-free | at least 99% | 100.00% each way (2,600 slots) | `make test` (`full_rate`) |
-| The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.33% A to B and 96.40% B to A (103,547 slots each way); 96.84% and 96.13% with random PHY stalls | `make test` (`soak_fill`) |
-| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 164 cycles worst over 564 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
+| The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.37% A to B and 96.94% B to A (102,961 slots each way); 96.57% and 95.98% with random PHY stalls | `make test` (`soak_fill`) |
+| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 165 cycles worst over 542 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
 | The same with both directions failing at once | at most 168 cycles | 159 cycles worst (26 samples in each of two seeds) | `make test` (`err_both_directions`) |
 | Random soak, 20 seeds of 20,000 to 24,000 flits each way with their own delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
-| Top-level and unit tests | every test passes | 124 of 124 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds, with no test listed as a known issue | `make test` |
-| Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (642 of 642 lines) | `make coverage` |
+| Top-level and unit tests | every test passes | 128 of 128 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds, with no test listed as a known issue | `make test` |
+| Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (644 of 644 lines) | `make coverage` |
 | Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (308 of 308 arms) | `make coverage` |
-| Cover points of the test plan | all hit | 85 of 85 | `make coverage` |
-| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 13 of 13 tasks pass in 771 s on two cores: P1 proved by induction (marked flit, A to B) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, and five witness tasks reached, one of them a delivery after a wrap and a replay | `make formal` |
+| Cover points of the test plan | all hit | 86 of 86 | `make coverage` |
+| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 13 of 13 tasks pass in 545 s on three cores: P1 proved by induction (marked flit, A to B) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, and five witness tasks reached, one of them a delivery after a wrap and a replay | `make formal` |
 | Deep proofs | every task passes | 3 of 3 pass in 1,443 s on one job: P1 bounded at 60 cycles with both packers and faults from reset, witnesses of a delivery after a wrap and of a retry across one. P7 (deadlock freedom) not proven | `make formal-deep` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 3,697 s on two cores. M32, the row for the sequence wrap, is killed by `err_both_directions`, and no proof kills it | `make mutants` |
 | Cells after synthesis, ASAP7 | none set | 64,551 (64,547 standard cells, 4 macros) | `make synth` |
