@@ -1602,11 +1602,11 @@ M11, M26 and M30 are proved by the reset miter. M11 was first proved with eqy,
 but eqy splits ``tlr_rbuf`` into 15,114 partitions and had not checked the first
 of them after ten minutes, so the cheaper proof is run instead.
 
-The table gives the proofs of one ``make mutants`` run with
-``MUTANT_IDS="M11 M26 M30 M32"`` and ``MUTANT_JOBS=2`` on the 8-core machine
-shared with a layout run and other jobs. The whole run took 1,494 s, of which
-543 s was the build of the unmutated testbench, and M32 was killed by its
-test.
+The table gives the proofs of the ``make mutants`` step of one ``.ci/run``
+on three cores, on the 8-core machine shared with layout runs. The proof first
+tries ABC interpolation for at most two minutes and takes only a proof from
+it, then ``pdr``. M30 is closed by interpolation, M26 by ``pdr``, and M11 by
+the SAT call after ``scorr`` has removed every register.
 
 .. list-table::
    :header-rows: 1
@@ -1622,19 +1622,19 @@ test.
      - ``bring_up``
      - ``scripts/mutant_reset_proof.sh M11``
      - PASS
-     - 65
+     - 121
    * - M26
      - ``tlr_rbuf``
      - ``err_random``
      - ``scripts/mutant_reset_proof.sh M26``
      - PASS
-     - 416
+     - 645
    * - M30
      - ``tlr_tx``
      - ``bring_up``
      - ``scripts/mutant_reset_proof.sh M30``
      - PASS
-     - 20
+     - 23
 
 The wrap mutant
 ~~~~~~~~~~~~~~~
@@ -1651,7 +1651,8 @@ ends in fatal cause 4 in the same way.
 
 The first three results below were measured by ``make mutants``, the first
 with ``MUTANT_IDS=M32`` when the row still named ``err_ack_wrap``, the second
-with ``MUTANT_TEST`` naming the formal task and the third in the run above. The
+with ``MUTANT_TEST`` naming the formal task and the third in a run with
+``MUTANT_IDS="M11 M26 M30 M32"``. The
 simulation times include the build of the mutated testbench. The last row was run by hand on the
 testbench that ``make mutants`` built for M32, with the seeds and plusargs of
 the lists.

@@ -72,11 +72,10 @@ software the counters, logs, interrupt and error injection.
 CI (`.ci/run`) runs `make lint`, `make elab`, `make test coverage` (one
 invocation, so the test lists are simulated once), `make formal` and
 `make mutants`. One run of `.ci/run` on a clean clone of this state with an
-empty HOME, under `taskset -c 6,7` so that `nproc` reported two cores, took
-6,139 s after the package installation (lint and elab 6 s, test and
-coverage 1,665 s, formal 771 s, mutants 3,697 s), with layout runs on the
-machine's other six cores. That is more than the 90 minutes aimed at for two
-cores, and inside CI's limit of 120 minutes (see Known issues).
+empty HOME, under `taskset -c 5,6,7` so that `nproc` reported three cores,
+took CI_TOTAL s after the package installation (lint and elab 6 s, test and
+coverage 1,247 s, formal 545 s, mutants CI_MUT s), with layout and synthesis
+runs on the machine's other cores. It was not measured on two cores again.
 
 `make elab`, `make synth`, `make budget`, `make pnr`, `make gls` and the
 equivalence proofs of `make mutants` read the flow and its macro files from
@@ -115,10 +114,10 @@ fails a test that misses one.
 | Pipeline model | pass | pass (0.19 million states) | `make model` |
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
-come from the two-core run of `.ci/run` described above. `make synth` and
-`make gls` ran on the RTL of this state. `make formal-deep` ran on the RTL
-before the init hold-off, which acts only on a link reset, and no harness makes
-one. The message model and its escalation run were run after the init hold-off
+come from the run of `.ci/run` described above. `make synth` and `make gls`
+ran on the RTL of this state. `make formal-deep` ran on the RTL before the
+transmit unit's poison report moved to its output stage, which no harness can
+reach, because the harnesses pass SEC-DED through. The message model and its escalation run were run after the init hold-off
 was added to the message model, with `MODEL_TIME_LIMIT=1200`. The pipeline
 model did not change and was not run again. The synthesis figures are for the
 netlist before placement, with ideal clocks and no wire load, timed on data
@@ -206,12 +205,12 @@ not done.
   this one.
 - `tlr_lrsm` meets WC setup by only 7.0 ps on its port-to-port path from
   `rx_lost` to `lrsm_req`, because the flow repairs timing only to zero slack.
-- `.ci/run` took 6,139 s on two cores, more than the 90 minutes aimed at
-  for two cores, though inside CI's limit of 120 minutes. It was measured with
-  layout runs on the machine's other six cores. `make mutants` took 3,697 s
-  of it, because every mutant compiles the testbench with a cache that starts
-  empty in a clean clone, and a row that changes `tlr_rx`, `tlr_rbuf` or
-  `tlr_rrsm` misses much of it (M32 took about 15 minutes).
+- `.ci/run` was last measured on two cores at 6,139 s, on the state before
+  the fatal-cause check, the new tests and the shared formal harness, which is
+  more than the 90 minutes aimed at for two cores, though inside CI's limit of
+  120 minutes. On three cores this state took CI_TOTAL s. `make mutants` takes
+  the largest share, because every mutant compiles the testbench with a cache
+  that starts empty in a clean clone, and M32 alone takes about 15 minutes.
 - Property P7 (deadlock freedom: once the channel is quiet, the oldest owed flit
   is delivered within 80 cycles or an end is fatal) is not proven. Two
   unbounded attempts with `abc pdr` were stopped undecided after 26 and 34
