@@ -73,12 +73,10 @@ CI (`.ci/run`) runs `make lint`, `make elab`, `make test coverage` (one
 invocation, so the test lists are simulated once), `make formal` and
 `make mutants`. One run of `.ci/run` on a clean clone of this state with an
 empty HOME, under `taskset -c 5,6,7` so that `nproc` reported three cores,
-passed lint and elab in 6 s, test and coverage in 1,247 s and formal in 545 s
-after the package installation. Its mutants step had reported 30 of its 31
-rows after about 2,800 s, every one as expected, with M32 still compiling when
-these figures were taken, so the whole run took more than 4,600 s. Layout and
-synthesis runs shared the machine's other cores. It was not measured on two
-cores again.
+passed in 4,716 s after the package installation (lint and elab 6 s, test
+and coverage 1,247 s, formal 545 s, mutants 2,918 s). Layout and synthesis
+runs shared the machine's other cores. It was not measured on two cores
+again.
 
 `make elab`, `make synth`, `make budget`, `make pnr`, `make gls` and the
 equivalence proofs of `make mutants` read the flow and its macro files from
@@ -108,7 +106,7 @@ fails a test that misses one.
 | Cover points of the test plan | all hit | 86 of 86 | `make coverage` |
 | Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 13 of 13 tasks pass in 545 s on three cores: P1 proved by induction (marked flit, A to B) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, and five witness tasks reached, one of them a delivery after a wrap and a replay | `make formal` |
 | Deep proofs | every task passes | 3 of 3 pass in 1,443 s on one job: P1 bounded at 60 cycles with both packers and faults from reset, witnesses of a delivery after a wrap and of a retry across one. P7 (deadlock freedom) not proven | `make formal-deep` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows. In the run above: 26 killed, 3 proved equivalent by their proofs run again (M11, M26, M30) and 1 waived (M31), none surviving, with M32 still compiling when the figures were taken. M32, the row for the sequence wrap, was killed by `err_both_directions` in the previous run on two cores, and no proof kills it | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 2,918 s on three cores. M32, the row for the sequence wrap, is killed by `err_both_directions`, and no proof kills it | `make mutants` |
 | Cells after synthesis, ASAP7 | none set | 64,551 (64,547 standard cells, 4 macros) | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +247.1 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
@@ -211,9 +209,9 @@ not done.
 - `.ci/run` was last measured on two cores at 6,139 s, on the state before
   the fatal-cause check, the new tests and the shared formal harness, which is
   more than the 90 minutes aimed at for two cores, though inside CI's limit of
-  120 minutes. On three cores this state took more than 4,600 s. `make mutants` takes
+  120 minutes. On three cores this state took 4,716 s. `make mutants` takes
   the largest share, because every mutant compiles the testbench with a cache
-  that starts empty in a clean clone, and M32 alone takes about 15 minutes.
+  that starts empty in a clean clone, and M32 alone took 1,134 s.
 - Property P7 (deadlock freedom: once the channel is quiet, the oldest owed flit
   is delivered within 80 cycles or an end is fatal) is not proven. Two
   unbounded attempts with `abc pdr` were stopped undecided after 26 and 34
