@@ -1,7 +1,8 @@
 // APB registers, counters and logs
 
 module tlr_csr #(
-    parameter SEQ_W = 8
+    parameter        SEQ_W         = 8,
+    parameter [15:0] HOLDOFF_RESET = 16'd256
 ) (
     input wire clk,
     input wire rst_n,
@@ -187,7 +188,7 @@ module tlr_csr #(
     if (!rst_n) begin
       retry_timeout_reg <= RETRY_TIMEOUT_RESET;
       init_timeout_reg  <= INIT_TIMEOUT_RESET;
-      init_holdoff_reg  <= INIT_HOLDOFF_RESET;
+      init_holdoff_reg  <= HOLDOFF_RESET;
     end else begin
       if (retry_timeout_write) begin
         retry_timeout_reg <= (retry_timeout_reg & ~byte_mask[RETRY_TIMEOUT_W-1:0]) |

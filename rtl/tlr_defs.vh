@@ -119,6 +119,5 @@ localparam INIT_TIMEOUT_W = 20;
 localparam INIT_HOLDOFF_W = 16;
 localparam [15:0] RETRY_TIMEOUT_RESET = 16'd512;
 localparam [19:0] INIT_TIMEOUT_RESET = 20'd4096;
-localparam [15:0] INIT_HOLDOFF_RESET = 16'd256;
 
 /* verilator lint_on UNUSEDPARAM */

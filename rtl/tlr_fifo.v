@@ -27,8 +27,10 @@ module tlr_fifo #(
   reg [PTR_W-1:0] rd_index_reg;
   reg [COUNT_W-1:0] count_reg;
 
+  // A full FIFO refuses a push even when it is popped in the same cycle. This
+  // keeps pop off the write enables of every entry.
   wire do_pop = pop && !empty;
-  wire do_push = push && (!full || do_pop);
+  wire do_push = push && !full;
 
   // Storage
   always @(posedge clk) begin

@@ -1,7 +1,8 @@
 // Link state and init exchange
 
 module tlr_init #(
-    parameter SEQ_W = 8
+    parameter        SEQ_W         = 8,
+    parameter [15:0] HOLDOFF_RESET = 16'd256
 ) (
     input wire clk,
     input wire rst_n,
@@ -259,15 +260,16 @@ module tlr_init #(
     end
   end
 
-  // Count down the hold-off after a link reset
+  // Count down the hold-off after a reset
   //
   // The flag is registered from the count, so it covers the verdicts of init
-  // flits whose last beat arrived in the link reset cycle and the following
-  // init_holdoff - 1 cycles. A reset by rst_n starts no hold-off.
+  // flits whose last beat arrived in the last reset cycle and the following
+  // hold-off - 1 cycles. A reset by rst_n starts it from the register's reset
+  // value, because the register is being reset in the same cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
-      holdoff_count_reg <= 0;
-      holdoff_reg <= 1'b0;
+      holdoff_count_reg <= HOLDOFF_RESET;
+      holdoff_reg <= HOLDOFF_RESET != 0;
     end else if (link_reset) begin
       holdoff_count_reg <= init_holdoff;
       holdoff_reg <= init_holdoff != 0;

@@ -1,8 +1,9 @@
 // Turangi-LLR link-level retry controller
 
 module tlr_top #(
-    parameter SEQ_W  = 8,
-    parameter WINDOW = 64
+    parameter        SEQ_W         = 8,
+    parameter        WINDOW        = 64,
+    parameter [15:0] HOLDOFF_RESET = 16'd256
 ) (
     input wire clk,
     input wire rst_n,
@@ -303,7 +304,8 @@ module tlr_top #(
   );
 
   tlr_init #(
-      .SEQ_W(SEQ_W)
+      .SEQ_W        (SEQ_W),
+      .HOLDOFF_RESET(HOLDOFF_RESET)
   ) u_init (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -338,7 +340,8 @@ module tlr_top #(
   );
 
   tlr_csr #(
-      .SEQ_W(SEQ_W)
+      .SEQ_W        (SEQ_W),
+      .HOLDOFF_RESET(HOLDOFF_RESET)
   ) u_csr (
       .clk              (clk),
       .rst_n            (rst_n),

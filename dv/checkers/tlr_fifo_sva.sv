@@ -23,7 +23,7 @@ module tlr_fifo_sva #(
 
   // Handshake rules
   a_no_overflow :
-  assert property (!(push && full && !pop))
+  assert property (!(push && full))
   else $error("FIFO pushed while full");
 
   a_no_underflow :
@@ -44,7 +44,7 @@ module tlr_fifo_sva #(
   else $error("FIFO not empty after flush");
 
   a_count_step :
-  assert property (!flush && !(pop && empty) && !(push && full && !pop) |=> count == $past(
+  assert property (!flush && !(pop && empty) && !(push && full) |=> count == $past(
       count
   ) + COUNT_W'($past(
       push

@@ -1,6 +1,8 @@
 // Link state checker
 
-module tlr_init_sva (
+module tlr_init_sva #(
+    parameter [15:0] HOLDOFF_RESET = 16'd256
+) (
     input wire clk,
     input wire rst_n,
     input wire link_reset,
@@ -111,18 +113,15 @@ module tlr_init_sva (
     end
   end
 
-  // Age the last link reset
-  reg holdoff_armed;
+  // Age the last reset
   reg [INIT_HOLDOFF_W:0] holdoff_age;
   reg [INIT_HOLDOFF_W-1:0] holdoff_length;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      holdoff_armed <= 1'b0;
-      holdoff_age <= 0;
-      holdoff_length <= 0;
+      holdoff_age <= 1;
+      holdoff_length <= HOLDOFF_RESET;
     end else if (link_reset) begin
-      holdoff_armed <= 1'b1;
       holdoff_age <= 1;
       holdoff_length <= init_holdoff;
     end else if (holdoff_age != {(INIT_HOLDOFF_W + 1) {1'b1}}) begin
@@ -132,7 +131,7 @@ module tlr_init_sva (
 
   // A verdict comes two cycles after the flit's last beat, so the hold-off
   // covers verdicts up to one cycle past its length.
-  wire holding = holdoff_armed && (holdoff_age <= {1'b0, holdoff_length} + 1'b1);
+  wire holding = holdoff_age <= {1'b0, holdoff_length} + 1'b1;
 
   // Flag the first cycle after a reset
   reg after_reset;
@@ -396,7 +395,9 @@ module tlr_init_sva (
 
 endmodule
 
-bind tlr_init tlr_init_sva u_init_sva (
+bind tlr_init tlr_init_sva #(
+    .HOLDOFF_RESET(HOLDOFF_RESET)
+) u_init_sva (
     .clk               (clk),
     .rst_n             (rst_n),
     .link_reset        (link_reset),
