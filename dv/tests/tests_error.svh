@@ -58,6 +58,8 @@ int recovery_max = 0;
 int recovery_clean_max = 0;
 int recovery_samples = 0;
 int recovery_clean_samples = 0;
+int damaged_copies[2][256];
+int recovered_flits[2][256];
 longint damage_cycles[$];
 int damage_seen_ab = 0;
 int damage_seen_ba = 0;
@@ -120,6 +122,7 @@ function automatic void close_recovery(int e, int seq);
   others = 0;
   foreach (damage_cycles[i]) if (damage_cycles[i] >= recovery_start[e][seq] - 300) others++;
   recovery_samples++;
+  recovered_flits[e][seq]++;
   if (span > recovery_max) recovery_max = span;
   if (others <= 1) begin
     recovery_clean_samples++;
@@ -134,7 +137,13 @@ function automatic void reset_recovery();
   recovery_clean_max = 0;
   recovery_samples = 0;
   recovery_clean_samples = 0;
-  for (int e = 0; e < 2; e++) for (int s = 0; s < 256; s++) recovery_open[e][s] = 1'b0;
+  for (int e = 0; e < 2; e++) begin
+    for (int s = 0; s < 256; s++) begin
+      recovery_open[e][s] = 1'b0;
+      damaged_copies[e][s] = 0;
+      recovered_flits[e][s] = 0;
+    end
+  end
 endfunction
 
 initial begin
@@ -146,7 +155,11 @@ initial begin
         watch_last_cycle[e][side][t] = 0;
       end
     end
-    for (int s = 0; s < 256; s++) recovery_open[e][s] = 1'b0;
+    for (int s = 0; s < 256; s++) begin
+      recovery_open[e][s] = 1'b0;
+      damaged_copies[e][s] = 0;
+      recovered_flits[e][s] = 0;
+    end
   end
 end
 
@@ -161,8 +174,14 @@ always @(negedge clk) begin
   if (u_b.s_phy_rx_valid) watch_take(1, SIDE_RX, u_b.s_phy_rx_sof, u_b.s_phy_rx_data);
   if (u_a.m_rx_valid) watch_take(0, SIDE_DELIVER, u_a.m_rx_sof, u_a.m_rx_data);
   if (u_b.m_rx_valid) watch_take(1, SIDE_DELIVER, u_b.m_rx_sof, u_b.m_rx_data);
-  if (u_chan_ab.bad_copy) open_recovery(1, u_chan_ab.bad_copy_seq);
-  if (u_chan_ba.bad_copy) open_recovery(0, u_chan_ba.bad_copy_seq);
+  if (u_chan_ab.bad_copy) begin
+    damaged_copies[1][u_chan_ab.bad_copy_seq]++;
+    open_recovery(1, u_chan_ab.bad_copy_seq);
+  end
+  if (u_chan_ba.bad_copy) begin
+    damaged_copies[0][u_chan_ba.bad_copy_seq]++;
+    open_recovery(0, u_chan_ba.bad_copy_seq);
+  end
 
   // Note every damaged flit, protocol or control, at the time it enters a channel
   while (damage_seen_ab < u_chan_ab.corrupted + u_chan_ab.dropped) begin
@@ -505,22 +524,74 @@ task automatic test_replayed_flit();
 endtask
 
 // Full window across the sequence wrap, with errors at the wrap
+// The copy of flit 0 that follows the damaged 255 is discarded by B in any case, so the damage
+// for 0 is requested only once A has acknowledged the retry, and it hits the replayed copy.
+// The flit from B is damaged while A's acknowledges wrap, because B's 300 flits are all sent
+// soon after.
 task automatic test_ack_wrap();
+  int acks;
+  int waited;
   error_bring_up();
   u_agent_a.start_random(900, 1'b1);
   u_agent_b.start_random(300, 1'b0);
-  wait_cycles(400);
-  u_chan_ab.corrupt_seq(255);
-  wait_cycles(800);
-  u_chan_ab.corrupt_seq(0);
-  wait_cycles(800);
+
+  // Damage the first copy of flit 255
+  acks = watch_count[0][SIDE_TX][FLIT_RETRY_ACK];
+  u_chan_ab.add_seq_request(255, 1);
+  waited = 0;
+  while (u_chan_ab.seq_requests_pending() > 0 && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_that(waited < 20000, "flit 255 never entered the channel from A to B");
+  $display("[cycle %0d] flit 255 damaged, A at %0d with %0d outstanding", cycle, u_ref_a.wr_ptr,
+           u_ref_a.outstanding());
+
+  // Damage the next protocol flit from B
   u_chan_ba.corrupt_next(FLIT_PROTOCOL, 1);
+
+  // Damage the replayed copy of flit 0 once A acknowledges the retry
+  waited = 0;
+  while (watch_count[0][SIDE_TX][FLIT_RETRY_ACK] == acks && waited < 5000) begin
+    @(negedge clk);
+    waited++;
+  end
+  expect_that(waited < 5000, "A sent no retry acknowledge after flit 255 was damaged");
+  u_chan_ab.add_seq_request(0, 1);
+  waited = 0;
+  while (u_chan_ab.seq_requests_pending() > 0 && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_that(waited < 5000, "no copy of flit 0 entered the channel after the retry acknowledge");
+  $display("[cycle %0d] flit 0 damaged, A at %0d with %0d outstanding", cycle, u_ref_a.wr_ptr,
+           u_ref_a.outstanding());
+
   wait_quiet_delivery(50000);
+
+  // Check the window, the damage and the recoveries
   $display("ack wrap: at most %0d outstanding, %0d acknowledge wraps, %0d with a full window",
            u_ref_a.outstanding_max, u_ref_a.ack_wraps, u_ref_a.full_window_wraps);
+  $display("ack wrap: flit 255 damaged %0d and recovered %0d times, flit 0 damaged %0d and recovered %0d times, %0d flits damaged from B, %0d requests across the wrap at A",
+           damaged_copies[1][255], recovered_flits[1][255], damaged_copies[1][0],
+           recovered_flits[1][0], u_chan_ba.corrupted, u_ref_a.requests_across_wrap);
   expect_that(u_ref_a.outstanding_max == 64, $sformatf(
               "window never filled (%0d)", u_ref_a.outstanding_max));
   expect_that(u_ref_a.full_window_wraps > 0, "no full window was seen across the sequence wrap");
+  expect_that(u_chan_ab.corrupted == 2, $sformatf(
+              "%0d copies damaged from A to B, 2 expected", u_chan_ab.corrupted));
+  expect_that(u_chan_ba.corrupted == 1, $sformatf(
+              "%0d flits damaged from B to A, 1 expected", u_chan_ba.corrupted));
+  for (int target = 0; target < 2; target++) begin
+    int seq;
+    seq = target ? 0 : 255;
+    expect_that(damaged_copies[1][seq] == 1, $sformatf(
+                "flit %0d damaged %0d times, once expected", seq, damaged_copies[1][seq]));
+    expect_that(recovered_flits[1][seq] == 1, $sformatf(
+                "flit %0d recovered %0d times at B, once expected", seq, recovered_flits[1][seq]));
+  end
+  expect_that(u_ref_a.requests_across_wrap > 0,
+              "no retry request reached A while its window spanned the wrap");
   expect_healthy("ack wrap");
 endtask
 
