@@ -527,6 +527,24 @@ Corner cases of the requirements
        ``err_request_window_held`` (window held full for the whole test)
      - ``c_req_window_full_stalled``, ``a_p5_retry_bound``
 
+``err_ack_wrap`` sends 900 flits from A at full rate over a 150-cycle channel,
+so A's window is full when its acknowledges wrap past 255. The channel damages
+the first copy of flit 255 from A, and from then on the next protocol flit
+from B. The copy of flit 0 that follows the damaged 255 would be discarded
+by B in any case, so the test waits for A's retry acknowledge and then damages
+the replayed copy of flit 0, which B must ask for again at once. The test fails
+unless:
+
+- A's window reached 64 and was full when an acknowledge wrapped;
+- exactly flits 255 and 0 from A and one flit from B were damaged, each once;
+- flits 255 and 0 were each recovered once at B;
+- a retry request reached A while its window spanned the wrap.
+
+The scoreboard and the reference model check, as in every test, that each flit
+is delivered once, in order and intact. The list runs the test at a 150-cycle
+channel. Run by hand, it also passed at 200 and 300 cycles, and at 100 cycles
+(seed 404) A's window reached only 52, so it failed its window check.
+
 Init replay and held requests
 -----------------------------
 
@@ -1649,13 +1667,15 @@ acknowledged nor replayed, and the end declares fatal cause 2 (retry request
 outside the window). An activation whose peer number lies inside such a window
 ends in fatal cause 4 in the same way.
 
-The first three results below were measured by ``make mutants``, the first
-with ``MUTANT_IDS=M32`` when the row still named ``err_ack_wrap``, the second
-with ``MUTANT_TEST`` naming the formal task and the third in a run with
-``MUTANT_IDS="M11 M26 M30 M32"``. The
-simulation times include the build of the mutated testbench. The last row was run by hand on the
-testbench that ``make mutants`` built for M32, with the seeds and plusargs of
-the lists.
+The first four results below were measured by ``make mutants``. The first was
+run with ``MUTANT_IDS=M32`` when the row still named ``err_ack_wrap`` and the
+test damaged one flit at the wrap, and the second with ``MUTANT_IDS=M32`` and
+``MUTANT_TEST=err_ack_wrap`` once it damaged both. The third was run with
+``MUTANT_TEST`` naming the formal task and the fourth with
+``MUTANT_IDS="M11 M26 M30 M32"``. The simulation times include the build of the
+mutated testbench. The last row was run by hand on the testbench that
+``make mutants`` built for M32, with the seeds and plusargs of the lists, before
+``err_ack_wrap`` damaged both flits.
 
 .. list-table::
    :header-rows: 1
@@ -1664,9 +1684,12 @@ the lists.
    * - Test or task
      - Result on M32
      - Time (s)
-   * - ``err_ack_wrap`` (seed 124)
+   * - ``err_ack_wrap`` (seed 124), damaging flit 0 only
      - passes, so M32 survives
      - 723
+   * - ``err_ack_wrap`` (seed 124), damaging flits 255 and 0
+     - fails on ``a_rewind_start`` at end A, time 4079, so M32 is killed
+     - 1,098
    * - ``pair_bmc`` of ``make formal`` (``formal:tlr_fv_pair.sby:bmc``),
        depth 36
      - passes, so M32 survives
@@ -1690,13 +1713,17 @@ wrapped, the earliest in cycle 3349. The tests that wrap the numbers with a
 full window but damage no flit (``window`` and ``one_way``) pass, as they must,
 because only a retry request or an activation meets the changed check.
 
-``err_ack_wrap`` survives M32 although it damages flits at the wrap. It asks
-the channel to damage flit 255 and, 800 cycles later, flit 0, with
-``corrupt_seq``, which replaces the pending request, so the second request
+The earlier ``err_ack_wrap`` survived M32 although it aimed at flits at the
+wrap. It asked the channel to damage flit 255 and, 800 cycles later, flit 0,
+with ``corrupt_seq``, which replaces the pending request, so the second request
 replaced the first before flit 255 was sent. Only flit 0 was damaged (one
 recovery sample), and by the time its retry request was checked ``ack_ptr`` had
-reached 0, so the window no longer spanned the wrap. The test is kept as it
-was. ``err_both_directions`` is named in the row, because it kills M32
+reached 0, so the window no longer spanned the wrap. The test now damages both
+flits (see `Corner cases of the requirements`_), and B's request for flit 255
+reaches A with its window from 255 to 62. With the assertions' stop turned off
+(``+verilator+error+limit+1000``) the reference model fails it as well, on end
+A fatal from cycle 2043 with no cause, reported in cycle 2074.
+``err_both_directions`` is still named in the row, because it kills M32
 earliest, in its second round, which damages flit 230 of each end while the
 full window runs past 255.
 
@@ -1731,7 +1758,7 @@ its check of fatal causes.
    * - ``err_random`` seed 101
      - ``a_rewind_start`` at end B, time 18543
      - fails: end B fatal from cycle 9275 with no cause, reported in cycle 9306
-   * - ``err_ack_wrap`` seed 124
+   * - ``err_ack_wrap`` seed 124, damaging flit 0 only
      - none
      - passes
 
