@@ -60,7 +60,7 @@ synth:
 budget:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/budget bash scripts/budget.sh
 
-# Lay out tlr_top and each of its units, or those named in UNITS
+# Lay out the seven units of tlr_top, or those named in UNITS, and check all seven
 pnr:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/pnr $(if $(UNITS),UNITS="$(UNITS)") bash scripts/pnr.sh
 

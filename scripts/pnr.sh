@@ -1,31 +1,34 @@
 #!/usr/bin/env bash
-# ASAP7 layout of the top and its units
+# ASAP7 layout of the units of tlr_top
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build/pnr}
 flow_home=${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}
-units=${UNITS:-tlr_top tlr_rx tlr_rbuf tlr_tx tlr_csr tlr_lrsm tlr_rrsm tlr_init}
+all_units="tlr_rx tlr_rbuf tlr_tx tlr_csr tlr_lrsm tlr_rrsm tlr_init"
+units=${UNITS:-$all_units}
 jobs=${PNR_JOBS:-2}
 export TMPDIR=/tmp
 
 [ -f "$flow_home/Makefile" ] || { echo "pnr: FAIL, no flow at $flow_home"; exit 1; }
+for unit in $units; do
+  case " $all_units " in
+    *" $unit "*) ;;
+    *) echo "pnr: FAIL, $unit is not a unit of tlr_top (make pnr-top runs the flat top)"; exit 1 ;;
+  esac
+done
 mkdir -p "$build"
 
-# Take the top flat from its own configuration and a unit from the shared one
+# Take every unit from the shared configuration
 flow() {
   local unit=$1
   shift
-  local config=("DESIGN_CONFIG=$root/syn/unit.mk" "UNIT=$unit")
-  if [ "$unit" = tlr_top ]; then
-    config=("DESIGN_CONFIG=$root/syn/config.mk")
-  fi
-  make -f "$flow_home/Makefile" "${config[@]}" \
+  make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/unit.mk" UNIT="$unit" \
     TLR_ROOT="$root" WORK_HOME="$build/$unit" FLOW_HOME="$flow_home" \
     NUM_CORES="${NUM_CORES:-4}" "$@"
 }
 
-# Lay out one design and time it at both corners
+# Lay out one unit and time it at both corners
 layout() {
   local unit=$1
   local start=$SECONDS
@@ -66,7 +69,8 @@ while [ "$running" -gt 0 ]; do
   running=$((running - 1))
 done
 
-# Tabulate every design
+# Tabulate all seven units, including those laid out by an earlier run, because
+# the block is signed off only when every one of them meets its targets
 echo "pnr: results"
-python3 "$root/scripts/pnr_table.py" "$build" $units || failed=1
+python3 "$root/scripts/pnr_table.py" "$build" || failed=1
 exit $failed

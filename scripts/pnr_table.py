@@ -1,25 +1,30 @@
 #!/usr/bin/env python3
-# Layout results table
+# Unit layout results table
 
 import json
 import re
 import sys
+import zlib
 from pathlib import Path
 
+ROOT = Path(__file__).resolve().parent.parent
+UNITS = ("tlr_rx", "tlr_rbuf", "tlr_tx", "tlr_csr", "tlr_lrsm", "tlr_rrsm", "tlr_init")
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+CONSTRAINTS = ("unit.sdc", "unit_budget.tcl")
 CORNER_LINE = re.compile(
     r"^corner (\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$"
 )
 UNROUTED_LINE = re.compile(r"^unrouted (\d+)$")
-CROSS_LINE = re.compile(r"^cross (\w+) (setup|hold) (\S+) (\S+) (\S+)$")
-CHECKS = ("setup", "hold")
-TOP = "tlr_top"
+CONSTRAINT_LINE = re.compile(r"^constraints (\S+) ([0-9a-f]{8})$")
 STEP_LINE = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 STEP_LOG = re.compile(r"^[1-6]_\d?_?[a-z_]+\.log$")
 
 
 class ReportError(Exception):
-    pass
+    def __init__(self, detail, result="not finished"):
+        super().__init__(detail)
+        self.result = result
 
 
 def read_metrics(path):
@@ -34,35 +39,43 @@ def metric(metrics, key, path):
     return float(metrics[key])
 
 
-def read_corners(path, top):
+def committed_crc(name):
+    return f"{zlib.crc32((ROOT / 'syn' / name).read_bytes()):08x}"
+
+
+def read_corners(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     corners = {}
-    cross = {}
     unrouted = None
+    constraints = {}
     for line in path.read_text().splitlines():
         corner = CORNER_LINE.match(line)
         routed = UNROUTED_LINE.match(line)
-        between = CROSS_LINE.match(line)
+        constraint = CONSTRAINT_LINE.match(line)
         if corner:
-            name = corner.group(1)
-            corners[name] = [float(value) for value in corner.groups()[1:]]
+            corners[corner.group(1)] = [float(value) for value in corner.groups()[1:]]
         elif routed:
             unrouted = int(routed.group(1))
-        elif between and top:
-            name, check, slack, start, end = between.groups()
-            cross[(name, check)] = (float(slack), start, end)
+        elif constraint:
+            constraints[constraint.group(1)] = constraint.group(2)
         else:
             raise ReportError(f"unparsed line in {path}: {line!r}")
     for name in CORNERS:
         if name not in corners:
             raise ReportError(f"no {name} corner in {path}")
-        for check in CHECKS:
-            if top and (name, check) not in cross:
-                raise ReportError(f"no {name} cross-unit {check} path in {path}")
     if unrouted is None:
         raise ReportError(f"no unrouted count in {path}")
-    return corners, unrouted, cross
+
+    # Accept only timing against the committed constraints
+    for name in CONSTRAINTS:
+        if name not in constraints:
+            raise ReportError(f"{path} does not name the {name} it was timed against, "
+                              "run make pnr to time the layout again", "not timed on this budget")
+        if constraints[name] != committed_crc(name):
+            raise ReportError(f"{path} was timed against another {name}, "
+                              "run make pnr to time the layout again", "not timed on this budget")
+    return corners, unrouted
 
 
 def seconds(text):
@@ -88,7 +101,7 @@ def read_steps(log_dir):
     return elapsed, peak_kb
 
 
-def unit_row(build, unit):
+def unit_rows(build, unit):
     base = Path(build) / unit
     log_dir = base / "logs" / "asap7" / unit / "base"
     report_dir = base / "reports" / "asap7" / unit / "base"
@@ -105,68 +118,83 @@ def unit_row(build, unit):
     drc = metric(route, "detailedroute__route__drc_errors", route_path)
 
     # Read the timing of each corner after routing
-    corners, unrouted, cross = read_corners(report_dir / "7_corners.txt", unit == TOP)
+    corners, unrouted = read_corners(report_dir / "7_corners.txt")
     elapsed, peak_kb = read_steps(log_dir)
 
-    met = drc == 0 and unrouted == 0
+    # Name every missed target
+    misses = []
     for name in CORNERS:
         setup_ws, _, hold_ws, _ = corners[name]
-        met = met and setup_ws >= 0 and hold_ws >= 0
+        if setup_ws < 0:
+            misses.append(f"{name} setup missed")
+        if hold_ws < 0:
+            misses.append(f"{name} hold missed")
+    if drc:
+        misses.append(f"{drc:.0f} DRC violations")
+    if unrouted:
+        misses.append(f"{unrouted} nets unrouted")
 
-    row = [unit, f"{cells:,.0f}" + (f" + {macros:.0f} macros" if macros else ""),
-           f"{area:,.0f}", f"{utilization * 100:.0f}%"]
+    cell_text = f"{cells:,.0f}" + (f" and {macros:.0f} macros" if macros else "")
+    row = [f"`{unit}`", cell_text, f"{area:,.0f}", f"{utilization * 100:.0f}%"]
+    extra = [f"`{unit}`"]
     for name in CORNERS:
         setup_ws, setup_tns, hold_ws, hold_tns = corners[name]
-        row += [f"{setup_ws:+.0f}", f"{hold_ws:+.0f}", f"{setup_tns:.0f} / {hold_tns:.0f}"]
-    row += [f"{drc:.0f}", str(unrouted), f"{elapsed / 60:.0f}",
-            f"{peak_kb / 1024 / 1024:.1f}", "met" if met else "FAIL"]
-    return row, met, cross
+        row += [f"{setup_ws:+.1f}", f"{hold_ws:+.1f}"]
+        extra += [f"{setup_tns:.1f}", f"{hold_tns:.1f}"]
+    row += [f"{drc:.0f}", str(unrouted), ", ".join(misses) or "met", "per port"]
+    extra += [f"{elapsed / 60:.0f}", f"{peak_kb / 1024 / 1024:.1f}"]
+    return row, extra, not misses
 
 
-def main():
-    if len(sys.argv) < 3:
-        print("usage: pnr_table.py BUILD_DIR DESIGN...")
-        return 2
-    build, units = sys.argv[1], sys.argv[2:]
-    header = ["Design", "Cells", "Area (um2)", "Util.",
-              "WC setup (ps)", "WC hold (ps)", "WC TNS setup / hold (ps)",
-              "BC setup (ps)", "BC hold (ps)", "BC TNS setup / hold (ps)",
-              "DRC", "Unrouted", "Run (min)", "Peak (GB)", "Result"]
-    rows = []
-    crossings = {}
-    failed = False
-
-    # Collect one row per design
-    for unit in units:
-        print(f"pnr_table: reading {unit}", file=sys.stderr)
-        try:
-            row, met, cross = unit_row(build, unit)
-        except (ReportError, ValueError) as error:
-            print(f"pnr_table: FAIL, {unit}: {error}", file=sys.stderr)
-            failed = True
-            continue
-        rows.append(row)
-        crossings.update(cross)
-        failed = failed or not met
-
-    # Print a Markdown table
+def print_table(header, rows):
     print("| " + " | ".join(header) + " |")
-    print("|" + "|".join(" --- " for _ in header) + "|")
+    print("| " + " | ".join("---" for _ in header) + " |")
     for row in rows:
         print("| " + " | ".join(row) + " |")
 
-    # Print the worst path between two units of the top
-    if crossings:
-        print()
-        print(f"| {TOP} corner | Check | Worst cross-unit slack (ps) | Startpoint | Endpoint |")
-        print("| --- | --- | --- | --- | --- |")
-        for name in CORNERS:
-            for check in CHECKS:
-                slack, start, end = crossings[(name, check)]
-                print(f"| {name} | {check} | {slack:+.1f} | `{start}` | `{end}` |")
+
+def main():
+    if len(sys.argv) < 2 or sys.argv[1].startswith("-"):
+        print("usage: pnr_table.py BUILD_DIR [UNIT...]", file=sys.stderr)
+        return 2
+    build = sys.argv[1]
+    units = sys.argv[2:] or list(UNITS)
+    rows = []
+    extras = []
+    failed = False
+
+    # Collect one row per unit
+    for unit in units:
+        print(f"pnr_table: reading {unit}", file=sys.stderr)
+        try:
+            row, extra, met = unit_rows(build, unit)
+        except (ReportError, OSError, ValueError) as error:
+            print(f"pnr_table: FAIL, {unit}: {error}", file=sys.stderr)
+            result = error.result if isinstance(error, ReportError) else "unreadable report"
+            rows.append([f"`{unit}`"] + [""] * 9 + [result, ""])
+            extras.append([f"`{unit}`"] + [""] * 6)
+            failed = True
+            continue
+        if not met:
+            print(f"pnr_table: FAIL, {unit}: {row[10]}", file=sys.stderr)
+        rows.append(row)
+        extras.append(extra)
+        failed = failed or not met
+
+    # Print the results in the README's form, then the totals and run costs
+    print_table(["Design", "Cells", "Area (um2)", "Util.", "WC setup (ps)", "WC hold (ps)",
+                 "BC setup (ps)", "BC hold (ps)", "DRC", "Unrouted", "Result", "Budget"], rows)
+    print()
+    print_table(["Design", "WC setup TNS (ps)", "WC hold TNS (ps)", "BC setup TNS (ps)",
+                 "BC hold TNS (ps)", "Run (min)", "Peak (GB)"], extras)
+
     if failed:
-        print("pnr_table: FAIL, a design is missing or misses its layout targets", file=sys.stderr)
-    return 1 if failed else 0
+        print("pnr_table: FAIL, a unit is missing, unfinished or misses a layout target",
+              file=sys.stderr)
+        return 1
+    verb = "meets" if len(units) == 1 else "meet"
+    print(f"pnr_table: PASS, {', '.join(units)} {verb} every layout target", file=sys.stderr)
+    return 0
 
 
 if __name__ == "__main__":

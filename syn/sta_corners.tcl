@@ -25,6 +25,19 @@ if { $stage eq "grt" } {
 read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
 
+# Checksum the constraints, so that the table script can tell a summary timed
+# against other constraints from one timed against the committed ones
+proc file_crc { path } {
+  set channel [open $path rb]
+  set data [read $channel]
+  close $channel
+  return [format %08x [zlib crc32 $data]]
+}
+set constraint_files [list $::env(SDC_FILE)]
+if { $::env(DESIGN_NAME) ne "tlr_top" } {
+  lappend constraint_files $::env(TLR_ROOT)/syn/unit_budget.tcl
+}
+
 if { $stage eq "grt" } {
   estimate_parasitics -global_routing
   set summary_name 7_corners_grt.txt
@@ -43,6 +56,9 @@ if { $stage eq "grt" } {
 
 # Report setup and hold on each corner alone
 set summary [open $::env(REPORTS_DIR)/$summary_name w]
+foreach path $constraint_files {
+  puts $summary "constraints [file tail $path] [file_crc $path]"
+}
 foreach corner $::env(CORNERS) {
   set scene [get_scenes $corner]
   set setup_ws [sta::format_time [sta::worst_slack_scene $scene max] 1]
