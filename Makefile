@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 RTL_FILES := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/tlr.f)
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage model formal formal-deep synth budget pnr gls mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage model formal formal-deep synth budget pnr pnr-top gls mutants clean
 
 all: lint elab test
 
@@ -63,6 +63,10 @@ budget:
 # Lay out the seven units of tlr_top, or those named in UNITS, and check all seven
 pnr:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/pnr $(if $(UNITS),UNITS="$(UNITS)") bash scripts/pnr.sh
+
+# Take the flat tlr_top to global routing and measure the nets between units
+pnr-top:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/pnr-top bash scripts/pnr_top.sh
 
 # Gate-level checks of the synthesized netlist, outside CI
 gls:

@@ -42,6 +42,7 @@ if { $stage eq "grt" } {
   estimate_parasitics -global_routing
   set summary_name 7_corners_grt.txt
   set paths_stem 7_paths_grt
+  set crossings_name 7_crossings_grt.txt
 } else {
   # Read the extracted parasitics
   set spef $::env(RESULTS_DIR)/6_final.spef
@@ -52,6 +53,7 @@ if { $stage eq "grt" } {
   read_spef $spef
   set summary_name 7_corners.txt
   set paths_stem 7_paths
+  set crossings_name 7_crossings.txt
 }
 
 # Report setup and hold on each corner alone
@@ -89,53 +91,8 @@ foreach net [[ord::get_db_block] getNets] {
 puts $summary "unrouted $unrouted"
 puts "corners: $unrouted unrouted nets"
 
-# Report the worst path between two units of the flat top
+# Measure the nets between units of the flat top
 if { $::env(DESIGN_NAME) eq "tlr_top" } {
-  set sequential [dict create]
-  set cells [concat [all_registers -cells] [get_cells -filter "ref_name =~ fakeram*" *]]
-  foreach cell $cells {
-    if { [regexp {^(u_[a-z]+)[./]} [get_full_name $cell] -> unit] } {
-      dict set sequential $unit [get_full_name $cell] $cell
-    }
-  }
-  set units [dict keys $sequential]
-  puts "corners: cross-unit paths between [llength $units] units ([join $units {, }])"
-  if { [llength $units] < 2 } {
-    puts "corners: FAIL, no unit instances found in the flat netlist"
-    close $summary
-    exit 1
-  }
-
-  foreach corner $::env(CORNERS) {
-    foreach {check delay} {setup max hold min} {
-      set worst ""
-      foreach unit $units {
-        set others {}
-        foreach other $units {
-          if { $other ne $unit } {
-            lappend others {*}[dict values [dict get $sequential $other]]
-          }
-        }
-        set paths [find_timing_paths -scenes $corner -path_delay $delay -sort_by_slack \
-          -group_path_count 1 -from [dict values [dict get $sequential $unit]] -to $others]
-        foreach path $paths {
-          set slack [get_property $path slack]
-          if { $worst eq "" || $slack < [lindex $worst 0] } {
-            set worst [list $slack [get_full_name [get_property $path startpoint]] \
-              [get_full_name [get_property $path endpoint]]]
-          }
-        }
-      }
-      if { $worst eq "" } {
-        puts "corners: FAIL, no cross-unit $check path at $corner"
-        close $summary
-        exit 1
-      }
-      lassign $worst slack from to
-      set slack [format %.1f $slack]
-      puts $summary "cross $corner $check $slack $from $to"
-      puts "corners: $corner worst cross-unit $check path $slack ps from $from to $to"
-    }
-  }
+  source $::env(TLR_ROOT)/syn/sta_crossings.tcl
 }
 close $summary

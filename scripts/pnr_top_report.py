@@ -1,0 +1,268 @@
+#!/usr/bin/env python3
+# Flat tlr_top report from global routes
+
+import json
+import re
+import sys
+import zlib
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TOP = "tlr_top"
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+ALLOWANCE = 60.0
+SHOWN_SETUP_PATHS = 10
+CORNER_LINE = re.compile(
+    r"^corner (\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$"
+)
+UNROUTED_LINE = re.compile(r"^unrouted (\d+)$")
+CONSTRAINT_LINE = re.compile(r"^constraints (\S+) ([0-9a-f]{8})$")
+CELLS_LINE = re.compile(r"^cells (\S+) (\d+)$")
+PINS_LINE = re.compile(r"^crossing_pins (\d+)$")
+PATH_LINE = re.compile(r"^path (\w+) (setup|hold) (\d+) (\S+) (\S+) (\S+)$")
+CROSSING_LINE = re.compile(r"^crossing (\w+) (setup|hold) (\d+) (\S+) (\S+) (\S+)$")
+NET_LINE = re.compile(r"^net (\S+) (\S+) (\S+)$")
+STEP_LINE = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+STEP_LOG = re.compile(r"^[1-5]_\d?_?[a-z_]+\.log$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return path.read_text().splitlines()
+
+
+def read_corners(path):
+    corners = {}
+    constraints = {}
+    for line in read_lines(path):
+        corner = CORNER_LINE.match(line)
+        constraint = CONSTRAINT_LINE.match(line)
+        if corner:
+            corners[corner.group(1)] = [float(value) for value in corner.groups()[1:]]
+        elif constraint:
+            constraints[constraint.group(1)] = constraint.group(2)
+        elif not UNROUTED_LINE.match(line):
+            raise ReportError(f"unparsed line in {path}: {line!r}")
+    for name in CORNERS:
+        if name not in corners:
+            raise ReportError(f"no {name} corner in {path}")
+
+    # Accept only timing against the committed constraints
+    committed = f"{zlib.crc32((ROOT / 'syn' / 'constraint.sdc').read_bytes()):08x}"
+    if constraints.get("constraint.sdc") != committed:
+        raise ReportError(f"{path} was not timed against the committed constraint.sdc")
+    return corners
+
+
+def read_crossings(path):
+    cells = {}
+    pins = None
+    nets = {}
+    paths = {}
+    for line in read_lines(path):
+        cell = CELLS_LINE.match(line)
+        pin_count = PINS_LINE.match(line)
+        net = NET_LINE.match(line)
+        path_line = PATH_LINE.match(line)
+        crossing = CROSSING_LINE.match(line)
+        if cell:
+            cells[cell.group(1)] = int(cell.group(2))
+        elif pin_count:
+            pins = int(pin_count.group(1))
+        elif net:
+            out_pin, in_pin, delay = net.groups()
+            nets[(out_pin, in_pin)] = None if delay == "none" else float(delay)
+        elif path_line:
+            corner, check, rank, slack, start, end = path_line.groups()
+            paths.setdefault((corner, check), []).append(
+                {"slack": float(slack), "start": start, "end": end, "crossings": []})
+            if int(rank) != len(paths[(corner, check)]):
+                raise ReportError(f"path out of order in {path}: {line!r}")
+        elif crossing:
+            corner, check, rank, out_pin, in_pin, delay = crossing.groups()
+            ranked = paths.get((corner, check), [])
+            if int(rank) != len(ranked):
+                raise ReportError(f"crossing without its path in {path}: {line!r}")
+            ranked[-1]["crossings"].append((out_pin, in_pin, float(delay)))
+        else:
+            raise ReportError(f"unparsed line in {path}: {line!r}")
+    if pins is None or not cells:
+        raise ReportError(f"no cell or pin count in {path}")
+    if len(nets) != pins:
+        raise ReportError(f"{len(nets)} crossings measured of {pins} in {path}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if not paths.get((corner, check)):
+                raise ReportError(f"no {corner} {check} path between units in {path}")
+    return cells, nets, paths
+
+
+def read_metrics(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return json.loads(path.read_text())
+
+
+def metric(metrics, key, path):
+    if key not in metrics:
+        raise ReportError(f"no {key} in {path}")
+    return float(metrics[key])
+
+
+def seconds(text):
+    total = 0.0
+    for part in text.split(":"):
+        total = total * 60 + float(part)
+    return total
+
+
+def read_steps(log_dir):
+    logs = sorted(p for p in log_dir.glob("*.log") if STEP_LOG.match(p.name))
+    if not logs:
+        raise ReportError(f"no step logs in {log_dir}")
+    elapsed = 0.0
+    peak_kb = 0
+    for log in logs:
+        for time_text, memory in STEP_LINE.findall(log.read_text(errors="replace")):
+            elapsed += seconds(time_text)
+            peak_kb = max(peak_kb, int(memory))
+    return elapsed, peak_kb
+
+
+def unit_of(pin):
+    return pin.split("/", 1)[0]
+
+
+def crossing_text(crossing, check):
+    out_pin, in_pin, delay = crossing
+    mark = " (over)" if check == "setup" and delay > ALLOWANCE else ""
+    return f"{unit_of(out_pin)} to {unit_of(in_pin)} {delay:.1f}{mark}"
+
+
+def print_table(header, rows):
+    print("| " + " | ".join(header) + " |")
+    print("| " + " | ".join("---" for _ in header) + " |")
+    for row in rows:
+        print("| " + " | ".join(row) + " |")
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: pnr_top_report.py BUILD_DIR", file=sys.stderr)
+        return 2
+    base = Path(sys.argv[1]) / TOP
+    log_dir = base / "logs" / "asap7" / TOP / "base"
+    report_dir = base / "reports" / "asap7" / TOP / "base"
+
+    # Read the flow's figures, the corner timing and the crossings
+    try:
+        grt_path = log_dir / "5_1_grt.json"
+        grt = read_metrics(grt_path)
+        cells = metric(grt, "globalroute__design__instance__count__stdcell", grt_path)
+        macros = metric(grt, "globalroute__design__instance__count__macros", grt_path)
+        area = metric(grt, "globalroute__design__instance__area", grt_path)
+        utilization = metric(grt, "globalroute__design__instance__utilization", grt_path)
+        elapsed, peak_kb = read_steps(log_dir)
+        corners = read_corners(report_dir / "7_corners_grt.txt")
+        unit_cells, nets, paths = read_crossings(report_dir / "7_crossings_grt.txt")
+    except (ReportError, OSError, ValueError) as error:
+        print(f"pnr_top_report: FAIL, {error}", file=sys.stderr)
+        return 1
+
+    # Print the timing from global routes
+    print(f"{TOP}, flat, timed from global routes (not a routed layout): "
+          f"{cells:,.0f} cells and {macros:.0f} macros, {area:,.0f} um2, "
+          f"{utilization * 100:.0f}% utilization, "
+          f"{elapsed / 60:.0f} min and {peak_kb / 1024 / 1024:.1f} GB to global routing")
+    print()
+    rows = []
+    misses = []
+    for corner in CORNERS:
+        setup_ws, setup_tns, hold_ws, hold_tns = corners[corner]
+        rows.append([corner, f"{setup_ws:+.1f}", f"{setup_tns:.1f}", f"{hold_ws:+.1f}",
+                     f"{hold_tns:.1f}"])
+        misses += [f"{corner} {check}" for check, slack in (("setup", setup_ws),
+                                                             ("hold", hold_ws)) if slack < 0]
+    print_table(["Corner", "Setup WS (ps)", "Setup TNS (ps)", "Hold WS (ps)",
+                 "Hold TNS (ps)"], rows)
+    print()
+
+    # Print the split of cells by unit
+    flow_cells = unit_cells.get("flow", 0)
+    units = sorted(name for name in unit_cells if name != "flow")
+    print("Cells by unit instance: " + ", ".join(f"{name} {unit_cells[name]:,}" for name in units)
+          + f", added by the flow or at the top {flow_cells:,}. "
+          f"{len(nets):,} unit input pins are driven from another unit.")
+    print()
+
+    # Print the worst paths between units with their crossings
+    rows = []
+    for corner in CORNERS:
+        for check in CHECKS:
+            shown = SHOWN_SETUP_PATHS if (corner, check) == ("WC", "setup") else 1
+            for rank, path in enumerate(paths[(corner, check)][:shown], 1):
+                rows.append([f"{corner} {check}", str(rank), f"{path['slack']:+.1f}",
+                             f"`{path['start']}`", f"`{path['end']}`",
+                             ", ".join(crossing_text(c, check) for c in path["crossings"])])
+    print(f"Worst paths between units, with the delay of each crossing in ps "
+          f"(wire and flow buffers, against {ALLOWANCE:.0f} ps):")
+    print()
+    print_table(["Corner and check", "Rank", "Slack (ps)", "Startpoint", "Endpoint",
+                 "Crossings"], rows)
+    print()
+
+    # Sum up the crossings on every path read. A long crossing on a hold path
+    # only adds hold slack, so only setup paths count against the allowance.
+    for corner in CORNERS:
+        for check in CHECKS:
+            delays = {}
+            for path in paths[(corner, check)]:
+                for out_pin, in_pin, delay in path["crossings"]:
+                    delays[(out_pin, in_pin)] = max(delay, delays.get((out_pin, in_pin), delay))
+            text = f"{corner} {check}: {len(paths[(corner, check)])} paths read"
+            if delays:
+                worst = max(delays, key=delays.get)
+                text += (f", {len(delays)} crossings, largest {delays[worst]:.1f} ps "
+                         f"from `{worst[0]}` to `{worst[1]}`")
+                if check == "setup":
+                    over = [key for key, delay in delays.items() if delay > ALLOWANCE]
+                    text += (f", {len(over)} over {ALLOWANCE:.0f} ps on "
+                             f"{len({out_pin for out_pin, _ in over})} nets")
+            print(text)
+
+    # Count every crossing over the allowance from the latest arrivals
+    timed = {key: delay for key, delay in nets.items() if delay is not None}
+    over = {key: delay for key, delay in timed.items() if delay > ALLOWANCE}
+    print()
+    print(f"Every crossing, from the latest arrivals at its two ends: {len(timed)} measured "
+          f"on {len({out_pin for out_pin, _ in timed})} nets, "
+          f"{len(nets) - len(timed)} with no timed arrival, "
+          f"{len(over)} over {ALLOWANCE:.0f} ps on {len({out_pin for out_pin, _ in over})} nets")
+    if timed:
+        worst = max(timed, key=timed.get)
+        print(f"Largest {timed[worst]:.1f} ps from `{worst[0]}` to `{worst[1]}`")
+    for (out_pin, in_pin), delay in sorted(over.items(), key=lambda item: -item[1]):
+        print(f"  {delay:.1f} ps from `{out_pin}` to `{in_pin}`")
+    for (out_pin, in_pin), delay in sorted(nets.items()):
+        if delay is None:
+            print(f"  not timed: `{out_pin}` to `{in_pin}`")
+
+    if misses:
+        print(f"pnr_top_report: FAIL, negative slack from global routes at {', '.join(misses)}",
+              file=sys.stderr)
+        return 1
+    if over:
+        print(f"pnr_top_report: {len(over)} crossings exceed the wire allowance, "
+              "a finding for the port budget", file=sys.stderr)
+    print("pnr_top_report: PASS, no negative slack from global routes", file=sys.stderr)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
