@@ -18,6 +18,18 @@ flow() {
     NUM_CORES="${NUM_CORES:-2}" "$@"
 }
 
+# Read the RTL top with its units as black boxes, to count the nets between them
+units="tlr_rx tlr_rbuf tlr_tx tlr_csr tlr_lrsm tlr_rrsm tlr_init"
+rtl_files=$(sed -n 's|^\(rtl/[^ ]*\.v\)$|'"$root"'/\1|p' "$root/rtl/tlr.f" | tr '\n' ' ')
+blackboxes=$(for unit in $units; do echo -n " --blackboxed-module $unit"; done)
+models="$root/dv/models/fakeram7_256x256.v $root/dv/models/fakeram7_256x32.v"
+if ! yosys -q -l "$build/$design.units.log" -p "read_slang -I$root/rtl $rtl_files $models \
+  --top $design $blackboxes; hierarchy -top $design; select -module $design; \
+  write_json -selected $build/$design.units.json" > /dev/null 2>&1; then
+  echo "pnr-top: FAIL, Yosys could not read the RTL top, see $build/$design.units.log"
+  exit 1
+fi
+
 # Place, build the clock tree and route globally
 start=$SECONDS
 echo "pnr-top: $design to global routing in $build/$design"

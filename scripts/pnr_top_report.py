@@ -103,6 +103,24 @@ def read_crossings(path):
     return cells, nets, paths
 
 
+def rtl_unit_nets(path):
+    """Count the bits of the RTL top that a unit output drives into another unit."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    module = json.loads(path.read_text())["modules"][TOP]
+    drivers = {}
+    loads = {}
+    for name, cell in module["cells"].items():
+        for port, bits in cell["connections"].items():
+            direction = cell["port_directions"][port]
+            for bit in bits:
+                if direction == "output":
+                    drivers[bit] = name
+                else:
+                    loads.setdefault(bit, set()).add(name)
+    return sum(1 for bit, driver in drivers.items() if loads.get(bit, set()) - {driver})
+
+
 def read_metrics(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
@@ -171,6 +189,7 @@ def main():
         elapsed, peak_kb = read_steps(log_dir)
         corners = read_corners(report_dir / "7_corners_grt.txt")
         unit_cells, nets, paths = read_crossings(report_dir / "7_crossings_grt.txt")
+        rtl_nets = rtl_unit_nets(Path(sys.argv[1]) / f"{TOP}.units.json")
     except (ReportError, OSError, ValueError) as error:
         print(f"pnr_top_report: FAIL, {error}", file=sys.stderr)
         return 1
@@ -197,8 +216,10 @@ def main():
     flow_cells = unit_cells.get("flow", 0)
     units = sorted(name for name in unit_cells if name != "flow")
     print("Cells by unit instance: " + ", ".join(f"{name} {unit_cells[name]:,}" for name in units)
-          + f", added by the flow or at the top {flow_cells:,}. "
-          f"{len(nets):,} unit input pins are driven from another unit.")
+          + f", added by the flow or at the top {flow_cells:,}.")
+    print(f"{len(nets):,} unit input pins are driven from another unit, on "
+          f"{len({out_pin for out_pin, _ in nets}):,} nets of the layout. The RTL top has "
+          f"{rtl_nets:,} bits that a unit output drives into another unit.")
     print()
 
     # Print the worst paths between units with their crossings
