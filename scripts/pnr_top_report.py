@@ -13,6 +13,7 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 ALLOWANCE = 60.0
 SHOWN_SETUP_PATHS = 10
+SHOWN_CROSSINGS = 10
 CORNER_LINE = re.compile(
     r"^corner (\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$"
 )
@@ -257,22 +258,35 @@ def main():
                              f"{len({out_pin for out_pin, _ in over})} nets")
             print(text)
 
-    # Count every crossing over the allowance from the latest arrivals
+    # Count every crossing over the allowance from the latest arrivals, by the
+    # pair of units it joins
     timed = {key: delay for key, delay in nets.items() if delay is not None}
     over = {key: delay for key, delay in timed.items() if delay > ALLOWANCE}
     print()
-    print(f"Every crossing, from the latest arrivals at its two ends: {len(timed)} measured "
-          f"on {len({out_pin for out_pin, _ in timed})} nets, "
-          f"{len(nets) - len(timed)} with no timed arrival, "
-          f"{len(over)} over {ALLOWANCE:.0f} ps on {len({out_pin for out_pin, _ in over})} nets")
-    if timed:
-        worst = max(timed, key=timed.get)
-        print(f"Largest {timed[worst]:.1f} ps from `{worst[0]}` to `{worst[1]}`")
-    for (out_pin, in_pin), delay in sorted(over.items(), key=lambda item: -item[1]):
+    print(f"Every crossing, from the latest arrivals at its two ends: {len(timed):,} measured "
+          f"on {len({out_pin for out_pin, _ in timed}):,} nets, "
+          f"{len(nets) - len(timed)} with no timed arrival, {len(over):,} over "
+          f"{ALLOWANCE:.0f} ps on {len({out_pin for out_pin, _ in over}):,} nets.")
+    print()
+    pairs = {}
+    for (out_pin, in_pin), delay in timed.items():
+        pairs.setdefault((unit_of(out_pin), unit_of(in_pin)), []).append((out_pin, delay))
+    rows = []
+    for (source, sink), measured in sorted(pairs.items()):
+        long = [(out_pin, delay) for out_pin, delay in measured if delay > ALLOWANCE]
+        rows.append([source, sink, f"{len(measured):,}", f"{len(long):,}",
+                     f"{len({out_pin for out_pin, _ in long}):,}",
+                     f"{max(delay for _, delay in measured):.1f}"])
+    print_table(["From", "To", "Crossings", f"Over {ALLOWANCE:.0f} ps", "Nets over",
+                 "Largest (ps)"], rows)
+    print()
+    print(f"The {min(len(over), SHOWN_CROSSINGS)} longest crossings over {ALLOWANCE:.0f} ps:")
+    for (out_pin, in_pin), delay in sorted(over.items(), key=lambda item: -item[1])[
+            :SHOWN_CROSSINGS]:
         print(f"  {delay:.1f} ps from `{out_pin}` to `{in_pin}`")
     for (out_pin, in_pin), delay in sorted(nets.items()):
         if delay is None:
-            print(f"  not timed: `{out_pin}` to `{in_pin}`")
+            print(f"Not timed: `{out_pin}` to `{in_pin}`")
 
     if misses:
         print(f"pnr_top_report: FAIL, negative slack from global routes at {', '.join(misses)}",
