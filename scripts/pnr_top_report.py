@@ -23,7 +23,7 @@ CELLS_LINE = re.compile(r"^cells (\S+) (\d+)$")
 PINS_LINE = re.compile(r"^crossing_pins (\d+)$")
 PATH_LINE = re.compile(r"^path (\w+) (setup|hold) (\d+) (\S+) (\S+) (\S+)$")
 CROSSING_LINE = re.compile(r"^crossing (\w+) (setup|hold) (\d+) (\S+) (\S+) (\S+)$")
-NET_LINE = re.compile(r"^net (\S+) (\S+) (\S+)$")
+NET_LINE = re.compile(r"^net (\S+) (\S+) (\S+) (\S+)$")
 STEP_LINE = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 STEP_LOG = re.compile(r"^[1-5]_\d?_?[a-z_]+\.log$")
 
@@ -77,8 +77,8 @@ def read_crossings(path):
         elif pin_count:
             pins = int(pin_count.group(1))
         elif net:
-            out_pin, in_pin, delay = net.groups()
-            nets[(out_pin, in_pin)] = None if delay == "none" else float(delay)
+            out_pin, in_pin, delay, slack = net.groups()
+            nets[(out_pin, in_pin)] = None if delay == "none" else (float(delay), float(slack))
         elif path_line:
             corner, check, rank, slack, start, end = path_line.groups()
             paths.setdefault((corner, check), []).append(
@@ -259,33 +259,38 @@ def main():
             print(text)
 
     # Count every crossing over the allowance from the latest arrivals, by the
-    # pair of units it joins
-    timed = {key: delay for key, delay in nets.items() if delay is not None}
-    over = {key: delay for key, delay in timed.items() if delay > ALLOWANCE}
+    # pair of units it joins, with the worst setup slack through those
+    timed = {key: value for key, value in nets.items() if value is not None}
+    over = {key: value for key, value in timed.items() if value[0] > ALLOWANCE}
     print()
     print(f"Every crossing, from the latest arrivals at its two ends: {len(timed):,} measured "
           f"on {len({out_pin for out_pin, _ in timed}):,} nets, "
-          f"{len(nets) - len(timed)} with no timed arrival, {len(over):,} over "
+          f"{len(nets) - len(timed)} on no timed path, {len(over):,} over "
           f"{ALLOWANCE:.0f} ps on {len({out_pin for out_pin, _ in over}):,} nets.")
+    if over:
+        print(f"The worst setup slack through a crossing over {ALLOWANCE:.0f} ps is "
+              f"{min(slack for _, slack in over.values()):+.1f} ps.")
     print()
     pairs = {}
-    for (out_pin, in_pin), delay in timed.items():
-        pairs.setdefault((unit_of(out_pin), unit_of(in_pin)), []).append((out_pin, delay))
+    for (out_pin, in_pin), value in timed.items():
+        pairs.setdefault((unit_of(out_pin), unit_of(in_pin)), []).append((out_pin, *value))
     rows = []
     for (source, sink), measured in sorted(pairs.items()):
-        long = [(out_pin, delay) for out_pin, delay in measured if delay > ALLOWANCE]
+        long = [(out_pin, delay, slack) for out_pin, delay, slack in measured
+                if delay > ALLOWANCE]
         rows.append([source, sink, f"{len(measured):,}", f"{len(long):,}",
-                     f"{len({out_pin for out_pin, _ in long}):,}",
-                     f"{max(delay for _, delay in measured):.1f}"])
+                     f"{len({out_pin for out_pin, _, _ in long}):,}",
+                     f"{max(delay for _, delay, _ in measured):.1f}",
+                     f"{min(slack for _, _, slack in long):+.1f}" if long else ""])
     print_table(["From", "To", "Crossings", f"Over {ALLOWANCE:.0f} ps", "Nets over",
-                 "Largest (ps)"], rows)
+                 "Largest (ps)", "Worst slack over (ps)"], rows)
     print()
     print(f"The {min(len(over), SHOWN_CROSSINGS)} longest crossings over {ALLOWANCE:.0f} ps:")
-    for (out_pin, in_pin), delay in sorted(over.items(), key=lambda item: -item[1])[
+    for (out_pin, in_pin), (delay, slack) in sorted(over.items(), key=lambda item: -item[1][0])[
             :SHOWN_CROSSINGS]:
-        print(f"  {delay:.1f} ps from `{out_pin}` to `{in_pin}`")
-    for (out_pin, in_pin), delay in sorted(nets.items()):
-        if delay is None:
+        print(f"  {delay:.1f} ps from `{out_pin}` to `{in_pin}`, setup slack {slack:+.1f} ps")
+    for (out_pin, in_pin), value in sorted(nets.items()):
+        if value is None:
             print(f"Not timed: `{out_pin}` to `{in_pin}`")
 
     if misses:

@@ -141,7 +141,8 @@ if { [llength $crossings] == 0 } {
 }
 
 # Measure every crossing from the latest arrivals at its two ends, matching
-# rise to rise, or rise to fall behind an odd number of inverters
+# rise to rise, or rise to fall behind an odd number of inverters, and give
+# the worst setup slack of the paths through it
 set through {}
 set unconstrained 0
 foreach crossing $crossings {
@@ -167,15 +168,16 @@ foreach crossing $crossings {
   }
   set out_name [get_full_name $out_pin]
   set in_name [get_full_name $in_pin]
-  if { $delay eq "" } {
+  set slack [get_property $in_pin slack_max]
+  if { $delay eq "" || ![timed $slack] } {
     incr unconstrained
-    puts $crossings_file "net $out_name $in_name none"
+    puts $crossings_file "net $out_name $in_name none none"
   } else {
-    puts $crossings_file [format "net %s %s %.1f" $out_name $in_name $delay]
+    puts $crossings_file [format "net %s %s %.1f %.1f" $out_name $in_name $delay $slack]
   }
 }
 puts "corners: [expr { [llength $crossings] - $unconstrained }] crossings measured,\
-  $unconstrained without a timed arrival"
+  $unconstrained on no timed path"
 
 # Report the worst paths through a net between units, with each crossing
 set setup_paths 100
