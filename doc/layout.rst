@@ -1,30 +1,36 @@
 Layout
 ======
 
-Turangi-LLR is laid out on ASAP7 by the stock OpenROAD flow in two ways. Each
-of the seven units of ``tlr_top`` is placed and routed on its own from the same
-flow configuration (``syn/unit.mk``) and the same constraints
-(``syn/unit.sdc``), selected by the unit's module name. The whole ``tlr_top``
-is also laid out flat from its own configuration (``syn/config.mk``) and
-constraints (``syn/constraint.sdc``), which is the only run that times the
-paths between units with their wires. The synthesized ``tlr_top`` is 64,551
-cells (``make synth``), past the 40,000 cells that the flow is expected to
-take whole, so its run is far longer than any unit's and should be started on
-its own. Its detailed routing needs more memory than 20 GB (see Top-level
-layout).
-``tlr_rbuf`` and ``tlr_top`` contain the four SRAM macros of ``tlr_sram_sp``
-(two ``fakeram7_256x256`` and two ``fakeram7_256x32``). The other units contain
-standard cells only.
+Turangi-LLR is signed off on ASAP7 unit by unit. Each of the seven units of
+``tlr_top`` is placed and routed on its own by the stock OpenROAD flow, from
+one flow configuration (``syn/unit.mk``) and one set of constraints
+(``syn/unit.sdc``), selected by the unit's module name. ``tlr_rbuf`` contains
+the four SRAM macros of ``tlr_sram_sp`` (two ``fakeram7_256x256`` and two
+``fakeram7_256x32``), and the other units contain standard cells only.
 
-Running the layout
-------------------
+The requirements (Verification and sign-off) allow a block past 40,000 cells
+to be laid out unit by unit from one configuration and SDC. ``tlr_top`` is
+well past that size, and its flat layout cannot finish detailed routing in the
+memory of the project's machines (see Flat top under Results). The unit
+layouts are a sign-off of the whole block because the port budgets compose.
+Every unit port that faces another unit has its own maximum delay, and along
+every path between units the unit segments and a wire allowance of 60 ps on
+each net between them add up to at most one period (see Clock and port
+budget). When every unit meets its budgets, every path between units therefore
+meets setup, as long as no net between units takes more than its allowance.
+That last condition is checked by the flat top taken to global routing (``make
+pnr-top``), which is the only run that measures the wires between units.
 
-You run the layouts with ``make pnr``. It needs ``FLOW_HOME`` to point to the
-``flow`` folder of OpenROAD-flow-scripts and runs outside CI. Each design goes
-through the whole flow to a routed, filled layout, and is then timed again at
-both corners from its extracted parasitics. At the end a table of all designs
-is printed in the form of the one below, followed for ``tlr_top`` by its worst
-path between two units at each corner.
+Running the unit layouts
+------------------------
+
+You lay out the units with ``make pnr``. It needs ``FLOW_HOME`` to point to
+the ``flow`` folder of OpenROAD-flow-scripts and runs outside CI. Each unit
+goes through the whole flow to a routed, filled layout and is then timed
+again at both corners from its extracted parasitics. At the end a table of
+all seven units is printed in the form of the one in the README, followed by
+a second table with the negative slack totals, the run time and the peak
+memory of each unit.
 
 .. list-table::
    :header-rows: 1
@@ -33,68 +39,150 @@ path between two units at each corner.
      - Default
      - Meaning
    * - ``UNITS``
-     - ``tlr_top`` and all seven units
-     - Designs to lay out, by module name (``make pnr UNITS=tlr_top`` or
-       ``make pnr UNITS="tlr_csr tlr_init"``)
+     - All seven units
+     - Units to lay out in this run, by module name
+       (``make pnr UNITS="tlr_csr tlr_init"``)
    * - ``PNR_JOBS``
      - 2
-     - Designs laid out at the same time
+     - Units laid out at the same time
    * - ``NUM_CORES``
      - 4
-     - Threads given to each design's flow
+     - Threads given to each unit's flow
    * - ``BUILD_DIR``
      - ``build``
-     - Results go to ``pnr/<design>`` below it, with the flow log in
-       ``pnr/<design>.log``
+     - Results go to ``pnr/<unit>`` below it, with the flow log in
+       ``pnr/<unit>.log`` and the corner timing log in
+       ``pnr/<unit>.corners.log``
 
-A run that is repeated picks up where the flow stopped. Remove the design's
-folder to start it again from synthesis.
+``UNITS`` only chooses which units are laid out in this run. The table always
+covers all seven, so a run on a few units passes only when the others were
+laid out before in the same build folder and still meet every target. A run
+that is repeated picks up where the flow stopped and times every unit again.
+Remove a unit's folder to start it again from synthesis. ``make pnr`` does not
+take ``tlr_top``.
 
-``make pnr`` fails when a design's flow stops, when a report that the table
-needs is missing or has a line that the script does not recognize, or when a
-design misses one of its layout targets:
+``make pnr`` fails unless every unit meets every target:
 
 * every net routed,
 * no violation left by the detailed router,
 * no negative setup or hold slack at the slow (WC) or the fast (BC) corner.
+
+It also fails when a unit's flow stops, when a report that the table needs is
+missing or has a line that the table script does not recognize, or when a
+unit was timed against other constraints than the committed ones.
 
 The flow's own final report gives the worst slack over both corners together.
 The per-corner figures come from ``syn/sta_corners.tcl``, which reads the
 final database, the flow's extracted parasitics and the Liberty files of both
 corners, and reports setup and hold on each corner alone. It applies the
 committed constraints again (``syn/unit.sdc`` with the current
-``syn/unit_budget.tcl``, or ``syn/constraint.sdc`` for the top) in place of the
-flow's own copy, so a layout made on an earlier budget table is judged by the
-current one. The flow does not start again when only the table changes. It also counts the
-signal nets that have pins to join but no wire. Its summary is
-``reports/asap7/<design>/base/7_corners.txt`` and the five worst paths of each
+``syn/unit_budget.tcl``) in place of the flow's own copy, so a layout made on
+an earlier budget table is judged by the current one, and the flow does not
+start again when only the table changes. It also counts the signal nets that
+have pins to join but no wire. Its summary is
+``reports/asap7/<unit>/base/7_corners.txt``, and the five worst paths of each
 corner and check are in ``7_paths_<corner>_<max|min>.rpt`` beside it.
 
-For ``tlr_top`` the same script also finds the worst setup and hold path whose
-startpoint and endpoint lie in different units, at each corner. The flat
-netlist keeps the unit instance name at the front of every cell name
-(``u_rbuf.ack_ptr[1]$_SDFF_PP0_``), and the registers and SRAM macros are
-grouped by that prefix. A path that leaves a unit and comes back to it is not
-counted. The summary gives each such path as its slack, startpoint and
-endpoint, and the table script fails when one of the four is missing.
+The summary also holds a CRC-32 of ``syn/unit.sdc`` and of
+``syn/unit_budget.tcl`` as the script read them. The table script compares
+them with the committed files and fails a unit whose timing was taken against
+other ones, or whose summary has no CRC because an earlier corner script wrote
+it. Run ``make pnr`` again to time such a unit against the committed
+constraints. You can print the table on its own over an existing build
+folder, which reads the reports and lays out nothing:
 
-When the detailed routing of a design does not finish, you can still time its
-global-routed layout at both corners with the same script. Run the flow's
-``run`` target in the design's work folder with ``TIMING_STAGE=grt`` and
-``RUN_SCRIPT`` set to ``syn/sta_corners.tcl``. The script then reads
-``5_1_grt.odb`` and estimates the parasitics from the global routes, and writes
-``7_corners_grt.txt`` and ``7_paths_grt_<corner>_<max|min>.rpt``. Every net
-counts as unrouted in that summary, and its slacks are estimates, not
-sign-off figures. ``make pnr`` never takes this summary for a pass.
+.. code-block:: sh
+
+   python3 scripts/pnr_table.py build/pnr
+   python3 scripts/pnr_table.py build/pnr tlr_csr tlr_init
+
+Nets between units
+------------------
+
+You measure the nets between units with ``make pnr-top``. It takes the whole
+``tlr_top`` flat through the flow, from its own configuration
+(``syn/config.mk``) and constraints (``syn/constraint.sdc``), as far as global
+routing (the flow's ``grt`` target). It then runs ``syn/sta_corners.tcl`` with
+``TIMING_STAGE=grt``, which reads ``5_1_grt.odb``, estimates the parasitics
+from the global routes and times the layout at both corners against the
+committed ``syn/constraint.sdc``. Its figures are timing from global routes,
+not from a routed layout, and none of them is a sign-off figure. The run
+takes about 50 minutes with two threads and should be started on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``NUM_CORES``
+     - 2
+     - Threads given to the flow
+   * - ``CROSSING_PATHS``
+     - 100
+     - Worst setup paths between units read at each corner
+   * - ``BUILD_DIR``
+     - ``build``
+     - Results go to ``pnr-top/tlr_top`` below it, with the flow log in
+       ``pnr-top/tlr_top.log`` and the timing log in
+       ``pnr-top/tlr_top.corners.log``
+
+The flat top is synthesized with every module kept
+(``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0``), as ``make
+budget`` synthesizes it, and then placed and routed flat. Every cell of a
+unit keeps the unit instance at the front of its name (``u_rx/_35849_``). The
+flow names a buffer that it adds on a net inside a unit within that unit
+(``u_rbuf/u_sram/place6729``), and a buffer on a net between units at the top
+level (``place7825``), as it does the tap cells and the clock tree. Flat
+synthesis would not do, because only its registers and macros keep their unit
+in their names, and 557 of the 1,227 bits between units had neither a
+top-level nor a unit name in its netlist.
+
+A crossing is where a path leaves one unit and enters the next. The script
+walks the pins of a path and takes each pin's unit from its instance name. A
+crossing runs from the last pin of one unit, the output of its last cell, to
+the first pin of the next unit, the input of its first cell, and its delay is
+the difference between the path's arrival times at the two pins. It holds the
+wire and every buffer that the flow put on the net between the units.
+
+The script first finds every unit input pin whose net is driven by another
+unit, looking back through the flow's buffers and inverters. Each of these
+crossings is measured from the latest arrival times at its two ends, rise to
+rise and fall to fall (or crossed behind an odd number of inverters), and the
+larger of the two is taken. It then reports the worst setup paths through
+these pins at each corner (``CROSSING_PATHS``) and the ten worst hold paths,
+each split into its crossings. As a check of the name split, ``make
+pnr-top`` also reads the RTL top with its units as black boxes, and the report
+gives the number of bits that a unit output drives into another unit beside
+the number of nets between units found in the layout.
+
+``scripts/pnr_top_report.py`` prints the report, and you can run it on its
+own over an existing build folder (``python3 scripts/pnr_top_report.py
+build/pnr-top``). It gives the cells and the setup and hold slack of each
+corner from the global routes, the cells of each unit, the ten worst setup
+paths between units at WC and the worst path of every other corner and check
+with the delay of each crossing, and the crossings over the 60 ps allowance.
+Only setup paths count against the allowance, because a long crossing on a
+hold path adds hold slack. The timing summary is
+``reports/asap7/tlr_top/base/7_corners_grt.txt``, the crossings are in
+``7_crossings_grt.txt`` beside it and the five worst paths of each corner and
+check in ``7_paths_grt_<corner>_<max|min>.rpt``.
+
+``make pnr-top`` fails when the flow stops, when a report is missing or has a
+line that the report script does not recognize, when no net between units is
+found, or when the global routes give negative setup or hold slack at either
+corner. A crossing over the allowance is reported, not failed, because it is
+a finding against the port budget rather than against the layout.
 
 Clock and port budget
 ---------------------
 
 Every design runs on ``clk`` at 533 MHz (1,875 ps). The top keeps 30% of the
 period (562.5 ps) outside the block on each of its own ports, in
-``syn/constraint.sdc``. A unit port that connects to another unit gets its own
-maximum delay from the table ``syn/unit_budget.tcl``, which ``syn/unit.sdc``
-reads for the unit being built.
+``syn/constraint.sdc``, which the flat top is timed against. A unit port that
+connects to another unit gets its own maximum delay from the table
+``syn/unit_budget.tcl``, which ``syn/unit.sdc`` reads for the unit being
+built.
 
 .. list-table::
    :header-rows: 1
@@ -161,14 +249,12 @@ The tightest nets lie on the path from the reset input through
 ``rx_retry_req``, ``rewind_pending`` and ``replay_pop`` into the replay
 buffer, which crosses ``tlr_rx``, ``tlr_rrsm``, ``tlr_tx`` and ``tlr_rbuf``.
 
-The wire allowance of 60 ps is an estimate. The global-routed flat top (see
-Results) has at least 360 ps to spare on every path between units, which
-covers it, but no routed layout has measured it. The
-synthesized top is about 16,400 um\ :sup:`2` with its macros, so its core is
-about 200 um across at 40% utilization. A 100 um route between neighbouring
-units, on the flow's signal wire values of 32 ohm and 0.17 fF per um, has an
-RC delay of about 28 ps, and its 17 fF should cost a small driver roughly as
-much again.
+The wire allowance of 60 ps comes from an estimate. The synthesized top is
+about 16,400 um\ :sup:`2` with its macros, so its core is about 200 um across
+at 40% utilization. A 100 um route between neighbouring units, on the flow's
+signal wire values of 32 ohm and 0.17 fF per um, has an RC delay of about
+28 ps, and its 17 fF should cost a small driver roughly as much again. The
+flat top taken to global routing measures it (see Flat top under Results).
 
 The port delays are measured from the clock as it arrives at a register of the
 unit, not from the ideal edge at the ``clk`` port. In ``tlr_top`` the
@@ -197,14 +283,14 @@ from those edges.
 Results
 -------
 
-The figures below are from ``make pnr`` and are printed by its table script.
-Cells are the standard cells placed after routing, with tap cells and the
-flow's buffers and without fillers. Area includes the macros, and utilization
-is taken over the core. Slacks are in picoseconds, from the routed layout with
-its extracted parasitics. The run time adds up the flow's steps and the peak
-memory is that of the largest step, on a shared 8-core machine. The last
-column gives the port budget that a run was timed against. Every unit row is
-timed against ``syn/unit_budget.tcl`` of this state with the 15 ps hold
+The unit figures below are from ``make pnr`` and are printed by its table
+script. Cells are the standard cells placed after routing, with tap cells and
+the flow's buffers and without fillers. Area includes the macros, and
+utilization is taken over the core. Slacks are in picoseconds, from the routed
+layout with its extracted parasitics. The run time adds up the flow's steps
+and the peak memory is that of the largest step, on a shared 8-core machine.
+The last column gives the port budget that a run was timed against. Every unit
+row is timed against ``syn/unit_budget.tcl`` of this state with the 15 ps hold
 margin. The four small units were laid out on it. ``tlr_rx`` and ``tlr_tx``
 were laid out on the table derived before the segment margin was added and
 then timed again, by the corner script of ``make pnr``, against the table of
@@ -212,10 +298,10 @@ this state. ``tlr_tx`` was laid out on the RTL before its output stage learned
 to report a poisoned flit only once its last beat has left, which adds one
 register and one gate to the unit.
 
-.. list-table:: Laid-out designs
+.. list-table:: Unit layouts
    :header-rows: 1
 
-   * - Design
+   * - Unit
      - Cells
      - Area (um\ :sup:`2`)
      - Utilization
@@ -228,19 +314,6 @@ register and one gate to the unit.
      - Run (min)
      - Peak (GB)
      - Budget
-   * - ``tlr_top``
-     - 70,028 and 4 macros
-     - 16,512
-     - 41%
-     - +52.6
-     - +22.1
-     - +437.6
-     - +16.0
-     - not routed
-     - not routed
-     - 86 to global routing
-     - 2.2 to global routing
-     - Top
    * - ``tlr_rx``
      - 32,280
      - 4,856
@@ -333,63 +406,163 @@ register and one gate to the unit.
      - 1.1
      - Per port
 
-Top-level layout
-~~~~~~~~~~~~~~~~
+Flat top
+~~~~~~~~
 
-The flat ``tlr_top`` was laid out twice, with six threads. The row above is
-the second run, on the RTL of this state before the transmit unit's poison
-report moved to its output stage. It was placed, its clock tree was built and
-it was globally routed, and its row gives the timing estimated from the global
-routes (``TIMING_STAGE=grt``), not from extracted parasitics. The worst setup
-path runs from the ``rst_n`` input port, with the 30% budget of a top port,
-into the replay FIFO of ``tlr_rbuf``. The worst hold slack is near the 15 ps
-margin of the hold repair, on ``s_phy_rx_data`` into ``in_data_reg`` of
-``tlr_rx``.
+The flat ``tlr_top`` of this state was taken to global routing by ``make
+pnr-top`` with two threads, in 49 minutes with a peak of 2.1 GB. It has 71,906
+standard cells and the four macros, 16,840 um\ :sup:`2` and 41% utilization.
+Of its 71,910 instances, 63,332 carry a unit in their name, the four macros
+among them and the buffers that the flow put on a unit's own nets. The other
+8,578 are tap cells, the clock tree and the buffers on top-level nets. The
+figures below are timing from the global routes, not from a routed layout.
 
-The worst paths between two units, from the same global routes, are these.
-
-.. list-table::
+.. list-table:: Flat top from global routes
    :header-rows: 1
 
-   * - Corner and check
-     - Slack (ps)
-     - From
+   * - Corner
+     - Setup WS (ps)
+     - Hold WS (ps)
+   * - WC
+     - +103.8
+     - +21.0
+   * - BC
+     - +454.6
+     - +18.7
+
+No path has negative slack, so the total negative slack is zero at both
+corners. The worst setup path runs from the ``rst_n`` input port, with the 30%
+budget of a top port, through ``tlr_rx`` and ``tlr_rrsm`` into the
+``head_data`` register of ``tlr_tx``, and its two crossings take 1.4 ps and
+3.6 ps. The 100 worst setup paths between units at each corner all start at
+``rst_n``. The worst hold path between units has +92.2 ps at WC and +27.2 ps
+at BC, the latter from ``head_data_reg[256]`` of ``tlr_tx`` into the SRAM
+write data of ``tlr_rbuf``, with a crossing of 13.3 ps.
+
+The RTL top has 1,227 bits that a unit output drives into another unit, and
+the layout has 1,219 nets between units with 2,925 unit input pins on them.
+The counts differ because the flow removes the buffers that synthesis left on
+some of these nets, after which one gate drives two bits that carry the same
+value. Two crossings lie on no timed path, because a tie cell of ``tlr_init``
+holds their gate in ``tlr_csr`` constant.
+
+1,047 crossings on 506 nets take more than the 60 ps wire allowance. The
+longest takes 295.8 ps, from ``head_data_reg[436]`` of ``tlr_tx`` into the
+check-bit encoder of ``tlr_rbuf``. No path through any of them is close to
+failing, because the worst setup slack through a crossing over the allowance
+is +277.5 ps.
+
+.. list-table:: Crossings over the 60 ps allowance
+   :header-rows: 1
+
+   * - From
      - To
-   * - WC setup
-     - +462.6
-     - ``u_rx`` ``rx_seq[0]``
-     - ``u_rbuf`` FIFO ``mem_reg[0][291]``
-   * - WC hold
-     - +100.0
-     - ``u_tx`` ``head_data_reg[300]``
-     - ``u_rbuf`` SRAM ``wd_in[44]``
-   * - BC setup
-     - +1,134.3
-     - ``u_rx`` ``rx_seq[0]``
-     - ``u_rbuf`` FIFO ``mem_reg[0][322]``
-   * - BC hold
-     - +21.1
-     - ``u_tx`` ``head_data_reg[300]``
-     - ``u_rbuf`` SRAM ``wd_in[44]``
+     - Crossings over
+     - Nets over
+     - Largest (ps)
+     - Worst setup slack (ps)
+   * - ``u_tx``
+     - ``u_rbuf``
+     - 915
+     - 485
+     - 295.8
+     - +277.5
+   * - ``u_rbuf``
+     - ``u_rrsm``
+     - 47
+     - 12
+     - 120.9
+     - +280.3
+   * - ``u_rbuf``
+     - ``u_csr``
+     - 37
+     - 14
+     - 115.7
+     - +857.2
+   * - ``u_rx``
+     - ``u_tx``
+     - 11
+     - 3
+     - 107.1
+     - +1,335.6
+   * - ``u_rrsm``
+     - ``u_rbuf``
+     - 11
+     - 1
+     - 104.7
+     - +372.9
+   * - ``u_csr``
+     - ``u_init``
+     - 8
+     - 1
+     - 91.5
+     - +1,231.9
+   * - ``u_init``
+     - ``u_tx``
+     - 7
+     - 1
+     - 111.5
+     - +724.9
+   * - ``u_rx``
+     - ``u_csr``
+     - 3
+     - 3
+     - 105.6
+     - +1,339.6
+   * - ``u_rx``
+     - ``u_lrsm``
+     - 3
+     - 3
+     - 103.3
+     - +1,342.1
+   * - ``u_csr``
+     - ``u_rbuf``
+     - 2
+     - 1
+     - 86.6
+     - +1,375.9
+   * - ``u_rbuf``
+     - ``u_tx``
+     - 1
+     - 1
+     - 122.3
+     - +1,497.3
+   * - ``u_csr``
+     - ``u_lrsm``
+     - 1
+     - 1
+     - 85.6
+     - +1,413.1
+   * - ``u_csr``
+     - ``u_rrsm``
+     - 1
+     - 1
+     - 86.3
+     - +1,466.0
 
-The first run, on the RTL before the init hold-off, gave +86.3 ps and +18.1 ps
-at WC and +439.1 ps and +15.0 ps at BC, and +360.8 ps on its worst path between
-units at WC setup (from ``u_rbuf`` ``ack_ptr`` to ``u_tx`` ``head_data_reg``).
-Every path from the receive verdict in ``tlr_rx`` through ``tlr_rrsm`` into
-``tlr_tx`` and ``tlr_rbuf`` therefore has at least 360 ps to spare at the slow
-corner with its estimated wires, and no path between units needs a repair in
-the RTL on this evidence.
+Most of them are the write data from ``tlr_tx`` into ``tlr_rbuf``. Every data
+bit goes to the SRAM input and to several gates of the check-bit encoders, and
+the flow drives that fan-out through buffers on the top-level net, which it
+places for load and slew during placement (three in a chain on the longest
+crossing). The other long crossings are control nets with many loads, such as
+``ack_ptr[3]`` from ``tlr_rbuf``, which drives ten loads and a buffer for 21
+more. The 60 ps allowance therefore holds for a net with a few loads, but not
+for a net whose fan-out the flow buffers at the top level. The unit sign-off stays
+sound on this layout only because every path through such a net has at least
+277.5 ps of setup slack in the flat top. A budget that counted the fan-out
+buffers of a net, or an allowance derived from these figures, has not been
+tried.
 
-Detailed routing did not finish, and the second run was not routed. In the
-first run the router held 21 GB by its own count and 24 GB of resident
-memory, all of the machine's, at 70% of its first pass after 40 minutes, with
-6,639 violations still open, and it was stopped. The router's memory grows
-with the share of the design it has routed and with the design's size. The
-32,280 cells of ``tlr_rx`` take 3.9 GB at 10% of the first pass with four
-threads, with or without ``MALLOC_ARENA_MAX=2``, and 10 GB at its end, against
-9.3 GB for the flat top at 10% with six. A flat top of about 70,000 cells
-therefore needs more than the 20 GB that a layout may take here. A routing
-of the top with fewer threads was not run to its end.
+Detailed routing of the flat top was tried on an earlier state, synthesized
+flat to 70,028 cells, with six threads. The router held 21 GB by its own count
+and 24 GB of resident memory, all of the machine's, at 70% of its first pass
+after 40 minutes, with 6,639 violations still open, and it was stopped. The
+router's memory grows with the share of the design it has routed and with the
+design's size. The 32,280 cells of ``tlr_rx`` took 3.9 GB at 10% of the first
+pass with four threads and 10 GB at its end, against 9.3 GB for the flat top
+at 10% with six. A flat top of about 70,000 cells therefore needs more than
+the 20 GB that a layout may take here. A routing with fewer threads was not
+run to its end.
 
 Units
 ~~~~~
@@ -432,8 +605,8 @@ replay FIFO, and meets every other target. The table of this state gives
 enables over a thousand FIFO flops. The synthesized delay from which the
 budget is derived has no buffer tree for that fan-out, and the 50 ps margin
 does not cover it. On the table before the margin, on which the unit was laid
-out, it missed by 53 ps. In the global-routed flat top the whole chain, from
-the ``rst_n`` input through ``rx_retry_req`` and ``rewind_pending`` into the
-FIFO, has +52.6 ps. A repair needs a register on the pop inside ``tlr_rbuf``,
-which delays the start of every replay by a cycle, or a budget that counts
-fan-out. Neither has been tried.
+out, it missed by 53 ps. In the global-routed flat top of an earlier state the
+whole chain, from the ``rst_n`` input through ``rx_retry_req`` and
+``rewind_pending`` into the FIFO, had +52.6 ps. A repair needs a register on
+the pop inside ``tlr_rbuf``, which delays the start of every replay by a
+cycle, or a budget that counts fan-out. Neither has been tried.
