@@ -86,9 +86,10 @@ corner and check are in ``7_paths_<corner>_<max|min>.rpt`` beside it.
 The summary also holds a CRC-32 of ``syn/unit.sdc`` and of
 ``syn/unit_budget.tcl`` as the script read them. The table script compares
 them with the committed files and fails a unit whose timing was taken against
-other ones, or whose summary has no CRC because an earlier corner script wrote
-it. Run ``make pnr`` again to time such a unit against the committed
-constraints. You can print the table on its own over an existing build
+other ones (``other constraints`` in the Budget column), or whose summary has
+no CRC because an earlier corner script wrote it (``not recorded``). It still
+prints the figures of such a unit. Run ``make pnr`` again to time it against
+the committed constraints, which does not lay it out again. You can print the table on its own over an existing build
 folder, which reads the reports and lays out nothing:
 
 .. code-block:: sh
@@ -547,9 +548,9 @@ places for load and slew during placement (three in a chain on the longest
 crossing). The other long crossings are control nets with many loads, such as
 ``ack_ptr[3]`` from ``tlr_rbuf``, which drives ten loads and a buffer for 21
 more. The 60 ps allowance therefore holds for a net with a few loads, but not
-for a net whose fan-out the flow buffers at the top level. The unit sign-off stays
-sound on this layout only because every path through such a net has at least
-277.5 ps of setup slack in the flat top. A budget that counted the fan-out
+for a net whose fan-out the flow buffers at the top level. The unit sign-off
+stays sound on this layout only because every path through such a net has at
+least 277.5 ps of setup slack in the flat top. A budget that counted the fan-out
 buffers of a net, or an allowance derived from these figures, has not been
 tried.
 

@@ -22,9 +22,7 @@ STEP_LOG = re.compile(r"^[1-6]_\d?_?[a-z_]+\.log$")
 
 
 class ReportError(Exception):
-    def __init__(self, detail, result="not finished"):
-        super().__init__(detail)
-        self.result = result
+    pass
 
 
 def read_metrics(path):
@@ -67,15 +65,14 @@ def read_corners(path):
     if unrouted is None:
         raise ReportError(f"no unrouted count in {path}")
 
-    # Accept only timing against the committed constraints
+    # Compare the constraints the unit was timed against with the committed ones
+    budget = "per port"
     for name in CONSTRAINTS:
         if name not in constraints:
-            raise ReportError(f"{path} does not name the {name} it was timed against, "
-                              "run make pnr to time the layout again", "not timed on this budget")
-        if constraints[name] != committed_crc(name):
-            raise ReportError(f"{path} was timed against another {name}, "
-                              "run make pnr to time the layout again", "not timed on this budget")
-    return corners, unrouted
+            budget = "not recorded"
+        elif constraints[name] != committed_crc(name) and budget == "per port":
+            budget = "other constraints"
+    return corners, unrouted, budget
 
 
 def seconds(text):
@@ -118,7 +115,7 @@ def unit_rows(build, unit):
     drc = metric(route, "detailedroute__route__drc_errors", route_path)
 
     # Read the timing of each corner after routing
-    corners, unrouted = read_corners(report_dir / "7_corners.txt")
+    corners, unrouted, budget = read_corners(report_dir / "7_corners.txt")
     elapsed, peak_kb = read_steps(log_dir)
 
     # Name every missed target
@@ -133,6 +130,8 @@ def unit_rows(build, unit):
         misses.append(f"{drc:.0f} DRC violations")
     if unrouted:
         misses.append(f"{unrouted} nets unrouted")
+    if budget != "per port":
+        misses.append("not timed on the committed budget")
 
     cell_text = f"{cells:,.0f}" + (f" and {macros:.0f} macros" if macros else "")
     row = [f"`{unit}`", cell_text, f"{area:,.0f}", f"{utilization * 100:.0f}%"]
@@ -141,7 +140,7 @@ def unit_rows(build, unit):
         setup_ws, setup_tns, hold_ws, hold_tns = corners[name]
         row += [f"{setup_ws:+.1f}", f"{hold_ws:+.1f}"]
         extra += [f"{setup_tns:.1f}", f"{hold_tns:.1f}"]
-    row += [f"{drc:.0f}", str(unrouted), ", ".join(misses) or "met", "per port"]
+    row += [f"{drc:.0f}", str(unrouted), ", ".join(misses) or "met", budget]
     extra += [f"{elapsed / 60:.0f}", f"{peak_kb / 1024 / 1024:.1f}"]
     return row, extra, not misses
 
@@ -170,13 +169,17 @@ def main():
             row, extra, met = unit_rows(build, unit)
         except (ReportError, OSError, ValueError) as error:
             print(f"pnr_table: FAIL, {unit}: {error}", file=sys.stderr)
-            result = error.result if isinstance(error, ReportError) else "unreadable report"
-            rows.append([f"`{unit}`"] + [""] * 9 + [result, ""])
+            rows.append([f"`{unit}`"] + [""] * 9 + ["not finished", ""])
             extras.append([f"`{unit}`"] + [""] * 6)
             failed = True
             continue
         if not met:
             print(f"pnr_table: FAIL, {unit}: {row[10]}", file=sys.stderr)
+        if row[11] != "per port":
+            reason = {"not recorded": "by a corner script that does not record its constraints",
+                      "other constraints": "against other constraints than the committed ones"}
+            print(f"pnr_table: {unit} was timed {reason[row[11]]}, run make pnr to time it "
+                  "again", file=sys.stderr)
         rows.append(row)
         extras.append(extra)
         failed = failed or not met
