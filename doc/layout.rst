@@ -89,8 +89,10 @@ them with the committed files and fails a unit whose timing was taken against
 other ones (``other constraints`` in the Budget column), or whose summary has
 no CRC because an earlier corner script wrote it (``not recorded``). It still
 prints the figures of such a unit. Run ``make pnr`` again to time it against
-the committed constraints, which does not lay it out again. You can print the table on its own over an existing build
-folder, which reads the reports and lays out nothing:
+the committed constraints, which does not lay it out again.
+
+You can print the table on its own over an existing build folder, which reads
+the reports and lays out nothing:
 
 .. code-block:: sh
 
