@@ -130,16 +130,17 @@ takes about 50 minutes with two threads and should be started on its own.
        ``pnr-top/tlr_top.log`` and the timing log in
        ``pnr-top/tlr_top.corners.log``
 
-The flat top is synthesized with every module kept
-(``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0``), as ``make
-budget`` synthesizes it, and then placed and routed flat. Every cell of a
-unit keeps the unit instance at the front of its name (``u_rx/_35849_``). The
-flow names a buffer that it adds on a net inside a unit within that unit
-(``u_rbuf/u_sram/place6729``), and a buffer on a net between units at the top
-level (``place7825``), as it does the tap cells and the clock tree. Flat
-synthesis would not do, because only its registers and macros keep their unit
-in their names, and 557 of the 1,227 bits between units had neither a
-top-level nor a unit name in its netlist.
+``make pnr-top`` synthesizes the top with every module kept
+(``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0`` on the flow's
+command line), as ``make budget`` does, and then places and routes it flat.
+``make synth`` keeps its flat synthesis from the same configuration. Every
+cell of a unit keeps the unit instance at the front of its name
+(``u_rx/_35849_``). The flow names a buffer that it adds on a net inside a
+unit within that unit (``u_rbuf/u_sram/place6729``), and a buffer on a net
+between units at the top level (``place7825``), as it does the tap cells and
+the clock tree. Flat synthesis would not do, because only its registers and
+macros keep their unit in their names, and 557 of the 1,227 bits between units
+had neither a top-level nor a unit name in its netlist.
 
 A crossing is where a path leaves one unit and enters the next. The script
 walks the pins of a path and takes each pin's unit from its instance name. A

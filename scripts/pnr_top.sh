@@ -12,10 +12,14 @@ export TMPDIR=/tmp
 [ -f "$flow_home/Makefile" ] || { echo "pnr-top: FAIL, no flow at $flow_home"; exit 1; }
 mkdir -p "$build"
 
+# Keep every module in synthesis, as make budget does. The layout is still
+# flat, but each cell keeps its unit instance in its name (u_rx/...), which is
+# how a path is split at the unit boundaries. Flat synthesis names most
+# combinational cells and many nets between units anonymously.
 flow() {
   make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     TLR_ROOT="$root" WORK_HOME="$build/$design" FLOW_HOME="$flow_home" \
-    NUM_CORES="${NUM_CORES:-2}" "$@"
+    SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 NUM_CORES="${NUM_CORES:-2}" "$@"
 }
 
 # Read the RTL top with its units as black boxes, to count the nets between them

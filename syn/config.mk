@@ -14,13 +14,6 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Keep every module in synthesis, as make budget does. The layout is still
-# flat, but each cell keeps its unit instance in its name (u_rx/...), which
-# lets make pnr-top split a path at the unit boundaries. Flat synthesis names
-# most combinational cells and many nets between units anonymously.
-export SYNTH_HIERARCHICAL ?= 1
-export SYNTH_MINIMUM_KEEP_SIZE ?= 0
-
 # SRAM macros of the replay buffer
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
