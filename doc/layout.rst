@@ -154,8 +154,9 @@ unit, looking back through the flow's buffers and inverters. Each of these
 crossings is measured from the latest arrival times at its two ends, rise to
 rise and fall to fall (or crossed behind an odd number of inverters), and the
 larger of the two is taken. It then reports the worst setup paths through
-these pins at each corner (``CROSSING_PATHS``) and the ten worst hold paths,
-each split into its crossings. As a check of the name split, ``make
+these pins at each corner (``CROSSING_PATHS``), the same number of worst setup
+paths that a register launches (the worst paths start at the ``rst_n`` port)
+and the ten worst hold paths, each split into its crossings. As a check of the name split, ``make
 pnr-top`` also reads the RTL top with its units as black boxes, and the report
 gives the number of bits that a unit output drives into another unit beside
 the number of nets between units found in the layout.
@@ -164,8 +165,9 @@ the number of nets between units found in the layout.
 own over an existing build folder (``python3 scripts/pnr_top_report.py
 build/pnr-top``). It gives the cells and the setup and hold slack of each
 corner from the global routes, the cells of each unit, the ten worst setup
-paths between units at WC and the worst path of every other corner and check
-with the delay of each crossing, and the crossings over the 60 ps allowance.
+paths between units at WC of either kind and the worst path of every other
+corner and check with the delay of each crossing, and the crossings over the
+60 ps allowance.
 Only setup paths count against the allowance, because a long crossing on a
 hold path adds hold slack. The timing summary is
 ``reports/asap7/tlr_top/base/7_corners_grt.txt``, the crossings are in
@@ -439,9 +441,12 @@ corners. The worst setup path runs from the ``rst_n`` input port, with the 30%
 budget of a top port, through ``tlr_rx`` and ``tlr_rrsm`` into the
 ``head_data`` register of ``tlr_tx``, and its two crossings take 1.4 ps and
 3.6 ps. The 100 worst setup paths between units at each corner all start at
-``rst_n``. The worst hold path between units has +92.2 ps at WC and +27.2 ps
-at BC, the latter from ``head_data_reg[256]`` of ``tlr_tx`` into the SRAM
-write data of ``tlr_rbuf``, with a crossing of 13.3 ps.
+``rst_n``. The worst setup path that a register launches has +272.3 ps at WC,
+from the ``wr_ptr`` register of ``tlr_rbuf`` through ``tlr_rrsm`` into the
+same ``head_data`` register, with crossings of 8.7 ps and 3.6 ps, and
++1,017.4 ps at BC. The worst hold path between units has +92.2 ps at WC and
++27.2 ps at BC, the latter from ``head_data_reg[256]`` of ``tlr_tx`` into the
+SRAM write data of ``tlr_rbuf``, with a crossing of 13.3 ps.
 
 The RTL top has 1,227 bits that a unit output drives into another unit, and
 the layout has 1,219 nets between units with 2,925 unit input pins on them.

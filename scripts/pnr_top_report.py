@@ -10,7 +10,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TOP = "tlr_top"
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "register_setup")
+SETUP_CHECKS = ("setup", "register_setup")
+CHECK_NAMES = {"setup": "setup", "hold": "hold", "register_setup": "setup from a register"}
 ALLOWANCE = 60.0
 SHOWN_SETUP_PATHS = 10
 SHOWN_CROSSINGS = 10
@@ -21,8 +23,8 @@ UNROUTED_LINE = re.compile(r"^unrouted (\d+)$")
 CONSTRAINT_LINE = re.compile(r"^constraints (\S+) ([0-9a-f]{8})$")
 CELLS_LINE = re.compile(r"^cells (\S+) (\d+)$")
 PINS_LINE = re.compile(r"^crossing_pins (\d+)$")
-PATH_LINE = re.compile(r"^path (\w+) (setup|hold) (\d+) (\S+) (\S+) (\S+)$")
-CROSSING_LINE = re.compile(r"^crossing (\w+) (setup|hold) (\d+) (\S+) (\S+) (\S+)$")
+PATH_LINE = re.compile(r"^path (\w+) (\w+) (\d+) (\S+) (\S+) (\S+)$")
+CROSSING_LINE = re.compile(r"^crossing (\w+) (\w+) (\d+) (\S+) (\S+) (\S+)$")
 NET_LINE = re.compile(r"^net (\S+) (\S+) (\S+) (\S+)$")
 STEP_LINE = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 STEP_LOG = re.compile(r"^[1-5]_\d?_?[a-z_]+\.log$")
@@ -160,7 +162,7 @@ def unit_of(pin):
 
 def crossing_text(crossing, check):
     out_pin, in_pin, delay = crossing
-    mark = " (over)" if check == "setup" and delay > ALLOWANCE else ""
+    mark = " (over)" if check in SETUP_CHECKS and delay > ALLOWANCE else ""
     return f"{unit_of(out_pin)} to {unit_of(in_pin)} {delay:.1f}{mark}"
 
 
@@ -191,7 +193,7 @@ def main():
         corners = read_corners(report_dir / "7_corners_grt.txt")
         unit_cells, nets, paths = read_crossings(report_dir / "7_crossings_grt.txt")
         rtl_nets = rtl_unit_nets(Path(sys.argv[1]) / f"{TOP}.units.json")
-    except (ReportError, OSError, ValueError) as error:
+    except (ReportError, OSError, ValueError, KeyError) as error:
         print(f"pnr_top_report: FAIL, {error}", file=sys.stderr)
         return 1
 
@@ -227,9 +229,9 @@ def main():
     rows = []
     for corner in CORNERS:
         for check in CHECKS:
-            shown = SHOWN_SETUP_PATHS if (corner, check) == ("WC", "setup") else 1
+            shown = SHOWN_SETUP_PATHS if corner == "WC" and check in SETUP_CHECKS else 1
             for rank, path in enumerate(paths[(corner, check)][:shown], 1):
-                rows.append([f"{corner} {check}", str(rank), f"{path['slack']:+.1f}",
+                rows.append([f"{corner} {CHECK_NAMES[check]}", str(rank), f"{path['slack']:+.1f}",
                              f"`{path['start']}`", f"`{path['end']}`",
                              ", ".join(crossing_text(c, check) for c in path["crossings"])])
     print(f"Worst paths between units, with the delay of each crossing in ps "
@@ -247,12 +249,12 @@ def main():
             for path in paths[(corner, check)]:
                 for out_pin, in_pin, delay in path["crossings"]:
                     delays[(out_pin, in_pin)] = max(delay, delays.get((out_pin, in_pin), delay))
-            text = f"{corner} {check}: {len(paths[(corner, check)])} paths read"
+            text = f"{corner} {CHECK_NAMES[check]}: {len(paths[(corner, check)])} paths read"
             if delays:
                 worst = max(delays, key=delays.get)
                 text += (f", {len(delays)} crossings, largest {delays[worst]:.1f} ps "
                          f"from `{worst[0]}` to `{worst[1]}`")
-                if check == "setup":
+                if check in SETUP_CHECKS:
                     over = [key for key, delay in delays.items() if delay > ALLOWANCE]
                     text += (f", {len(over)} over {ALLOWANCE:.0f} ps on "
                              f"{len({out_pin for out_pin, _ in over})} nets")

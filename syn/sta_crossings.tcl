@@ -179,16 +179,20 @@ foreach crossing $crossings {
 puts "corners: [expr { [llength $crossings] - $unconstrained }] crossings measured,\
   $unconstrained on no timed path"
 
-# Report the worst paths through a net between units, with each crossing
+# Report the worst paths through a net between units, with each crossing. The
+# worst of them start at the rst_n port, so the worst paths that a register
+# launches are reported as well.
 set setup_paths 100
 if { [info exists ::env(CROSSING_PATHS)] } {
   set setup_paths $::env(CROSSING_PATHS)
 }
-set path_counts [dict create setup $setup_paths hold 10]
+set registers [all_registers -clock_pins]
+set checks [list setup max $setup_paths {} hold min 10 {} \
+  register_setup max $setup_paths [list -from $registers]]
 foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -scenes $corner -path_delay $delay -through $through \
-      -sort_by_slack -group_path_count [dict get $path_counts $check] -endpoint_path_count 1]
+  foreach {check delay count from} $checks {
+    set paths [find_timing_paths -scenes $corner -path_delay $delay {*}$from \
+      -through $through -sort_by_slack -group_path_count $count -endpoint_path_count 1]
     if { [llength $paths] == 0 } {
       puts "corners: FAIL, no $check path between units at $corner"
       close $crossings_file
