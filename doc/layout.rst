@@ -57,8 +57,8 @@ memory of each unit.
 ``UNITS`` only chooses which units are laid out in this run. The table always
 covers all seven, so a run on a few units passes only when the others were
 laid out before in the same build folder and still meet every target. A run
-that is repeated picks up where the flow stopped and times every unit again.
-Remove a unit's folder to start it again from synthesis. ``make pnr`` does not
+that is repeated picks up where the flow stopped and times each of its units
+again. Remove a unit's folder to start it again from synthesis. ``make pnr`` does not
 take ``tlr_top``.
 
 ``make pnr`` fails unless every unit meets every target:
