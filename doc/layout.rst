@@ -151,15 +151,16 @@ wire and every buffer that the flow put on the net between the units.
 
 The script first finds every unit input pin whose net is driven by another
 unit, looking back through the flow's buffers and inverters. Each of these
-crossings is measured from the latest arrival times at its two ends, rise to
-rise and fall to fall (or crossed behind an odd number of inverters), and the
-larger of the two is taken. It then reports the worst setup paths through
-these pins at each corner (``CROSSING_PATHS``), the same number of worst setup
-paths that a register launches (the worst paths start at the ``rst_n`` port)
-and the ten worst hold paths, each split into its crossings. As a check of the
-name split, ``make pnr-top`` also reads the RTL top with its units as black
-boxes, and the report gives the number of bits that a unit output drives into
-another unit beside the number of nets between units found in the layout.
+crossings is measured from the latest arrival times at its two ends, which are
+those of the slow corner, rise to rise and fall to fall (or crossed behind an
+odd number of inverters), and the larger of the two is taken. It then reports
+the worst setup paths through these pins at each corner (``CROSSING_PATHS``),
+the same number of worst setup paths that a register launches (the worst paths
+start at the ``rst_n`` port) and the ten worst hold paths, each split into its
+crossings. As a check of the name split, ``make pnr-top`` also reads the RTL
+top with its units as black boxes, and the report gives the number of bits
+that a unit output drives into another unit beside the number of nets between
+units found in the layout.
 
 ``scripts/pnr_top_report.py`` prints the report, and you can run it on its
 own over an existing build folder (``python3 scripts/pnr_top_report.py
