@@ -2,7 +2,8 @@
 
 module tlr_ref_end #(
     parameter string NAME = "ref",
-    parameter int WINDOW = 64
+    parameter int WINDOW = 64,
+    parameter int HOLDOFF_RESET = 256
 ) (
     input wire clk,
     input wire rst_n,
@@ -196,8 +197,7 @@ module tlr_ref_end #(
   bit zeroed_flit_whole = 1'b0;
   int zeroed_flits_cut = 0;
 
-  // Init hold-off after a link reset
-  localparam int HOLDOFF_RESET = 256;
+  // Init hold-off after rst_n and after a link reset
   bit check_holdoff = 1'b1;
   bit [15:0] holdoff_reg = 16'(HOLDOFF_RESET);
   longint holdoff_start = 0;
@@ -855,8 +855,10 @@ module tlr_ref_end #(
       clear_state();
       clear <= 1'b1;
       link_reset_due = 1'b0;
+      // Start the hold-off from the reset value, counted from the last reset cycle
       holdoff_reg = 16'(HOLDOFF_RESET);
-      holdoff_end = -1;
+      holdoff_start = cycle;
+      holdoff_end = HOLDOFF_RESET == 0 ? -1 : cycle + HOLDOFF_RESET;
       log_valid = 1'b0;
       reset_causes = '0;
     end else if (link_reset_due) begin
