@@ -31,8 +31,13 @@ Parameters
      - 64
      - Maximum number of unacknowledged protocol flits. Must be a power of two,
        at most 64 and at most ``2**SEQ_W / 4``.
+   * - ``HOLDOFF_RESET``
+     - 256
+     - Reset value of ``INIT_HOLDOFF``, and so the length of the init hold-off
+       that a reset by ``rst_n`` starts.
 
-The released build uses the defaults. A reduced build (``SEQ_W = 4``,
+The released build uses the defaults. Only proof harnesses set another
+``HOLDOFF_RESET``. A reduced build (``SEQ_W = 4``,
 ``WINDOW = 4``) exists for proofs. All sequence arithmetic is modulo
 ``2**SEQ_W``.
 
@@ -49,6 +54,8 @@ two cycles. While ``rst_n`` is low, ``s_tx_ready``, ``m_phy_tx_valid``,
 ``m_rx_valid``, ``phy_retrain_req``, ``s_apb_pready`` and ``irq`` are low, and
 received beats and APB transfers are ignored. A reset by ``rst_n`` clears
 everything, including the counters, the logs and the configuration registers.
+It also starts the init hold-off described under `Init exchange`_, with the
+reset value of ``INIT_HOLDOFF``.
 
 A link reset is requested by software through ``CTRL.LINK_RESET``. It lasts one
 cycle (the cycle after the APB write completes) and clears the link state: the
@@ -441,10 +448,10 @@ A non-fresh exchange that has not finished after ``INIT_TIMEOUT`` cycles counts
 as a failed retrain (see below). A fresh end has no timeout and keeps sending
 until its peer answers. After one end is reset alone, the other end declares
 fatal, and the link comes back once each fatal end has been link reset, in
-either order.
+either order. On a link without errors only the peer is fatal (see below).
 
-Hold-off after a link reset
-^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Hold-off after a reset
+^^^^^^^^^^^^^^^^^^^^^^
 
 After a link reset the end ignores received init flits for ``INIT_HOLDOFF``
 cycles. The hold-off starts in the link reset cycle. An init flit whose last
@@ -456,6 +463,12 @@ link reset. A link reset during a hold-off starts a new one, and a value of 0
 turns the hold-off off. You can link reset an end in any cycle after its fatal
 error, with no wait.
 
+A reset by ``rst_n`` starts the same hold-off with the reset value of
+``INIT_HOLDOFF`` (256). The last cycle with ``rst_n`` low counts as the link
+reset cycle, so an init flit whose last beat arrives in the first 255 cycles
+after the reset is dropped. A write to ``INIT_HOLDOFF`` during this hold-off
+applies from the next link reset.
+
 The end sends its own init flits during the hold-off. Because it cannot accept
 an init flit, they all carry ``fresh`` 1 and ``phase`` 0, it ignores non-init
 flits as in any phase 0 exchange, and it cannot become active before the
@@ -465,7 +478,10 @@ You must set ``INIT_HOLDOFF`` to at least the sum of the two one-way channel
 delays plus 16 cycles. A one-way delay runs from a beat on ``m_phy_tx`` at one
 end to the same beat on ``s_phy_rx`` at the other, including the cycles in
 which the PHY holds ``m_phy_tx_ready`` low. The reset value of 256 covers a
-100-cycle channel in each direction with 40 cycles to spare.
+100-cycle channel in each direction with 40 cycles to spare. The hold-off after
+``rst_n`` always has the reset value, so on a longer link you must write
+``INIT_HOLDOFF`` and link reset an end once after resetting it alone by
+``rst_n``.
 
 The hold-off keeps an init flit that the peer sent before it had heard the
 whole of this end's old exchange from completing the new one. Every flit that
@@ -515,14 +531,21 @@ the end sends during the hold-off depends on a received flit.
        fresh and answers with ``phase`` 1 flits, which this end takes after its
        hold-off.
 
-A reset by ``rst_n`` starts no hold-off, so that the bring-up after a reset of
-both ends together, where the channels hold no old flits, is not delayed. An
-end reset alone by ``rst_n`` can still complete its exchange on a peer's init
-flit that was in the channel at the reset. Its first init flits carry ``phase``
-0 and reach the peer behind its old flits, so a committed peer declares fatal,
-and the link then needs a link reset of the peer and, if the reset end sent a
-protocol flit meanwhile, of the reset end too. To avoid this, you can link reset
-an end once after resetting it alone by ``rst_n``, which starts a hold-off.
+A reset by ``rst_n`` needs the hold-off for the same reason. An end reset
+alone finds in its receive channel the flits that its peer sent before the
+reset. If the peer was still fresh, they can include ``phase`` 1 init flits,
+and without the hold-off the reset end would complete its exchange on them and
+send protocol flits before the peer had seen the reset. The peer then declares
+fatal on the reset end's ``phase`` 0 flits, and once the peer has been link
+reset, its fresh flits make the reset end declare fatal too. With the hold-off
+the reset end stays fresh in ``phase`` 0 until the peer has seen its reset, so
+only the peer declares fatal (or, if it is not committed, goes back to fresh
+and answers), and a link reset of the peer alone brings the link back.
+
+You will notice the hold-off after a reset of both ends together. The channels
+then hold no old flits, but each end still drops the other's init flits until
+its hold-off is over, so the bring-up takes up to ``INIT_HOLDOFF`` cycles longer
+(256 cycles, under half a microsecond).
 
 Retry
 -----
@@ -730,6 +753,7 @@ ignored on write.
      - RW
      - 256
      - Bits 15:0, init hold-off after a link reset, in cycles. 0 turns it off.
+       The reset value is ``HOLDOFF_RESET``.
 
 .. list-table:: CTRL fields
    :header-rows: 1
