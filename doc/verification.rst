@@ -214,10 +214,12 @@ Features
    * - Reset of one end, link reset, and an access in the first cycle after
        each
      - ``rst_one_end_a``, ``rst_one_end_b``, ``rst_link_reset``,
-       ``rst_first_cycle``, ``rst_link_reset_after_fatal``
+       ``rst_first_cycle``, ``rst_link_reset_after_fatal``,
+       ``rst_one_end_holdoff``
      - ``a_reset_quiet``, ``a_reset_to_down``, ``a_link_reset``,
-       ``pready_reset``
-     - ``c_apb_after_rst_n``, ``c_apb_after_link_reset``, ``c_fatal_to_down``
+       ``pready_reset``, ``a_holdoff_unheard``, ``a_holdoff_drops_init``
+     - ``c_apb_after_rst_n``, ``c_apb_after_link_reset``, ``c_fatal_to_down``,
+       ``c_holdoff_drops_phase1``
 
 Error outcomes
 --------------
@@ -692,8 +694,8 @@ hold:
 The reference model checks the hold-off in every test. From the link reset
 cycle R up to cycle R + ``INIT_HOLDOFF``, every flit whose first beat leaves
 ``m_phy_tx`` must be a fresh ``phase`` 0 init flit. The model follows writes to
-``INIT_HOLDOFF``, takes 256 after ``rst_n`` and starts no hold-off on
-``rst_n``.
+``INIT_HOLDOFF``. After ``rst_n`` it takes the last reset cycle as R and the
+reset value 256 as the length, so the bring-up of every test is checked too.
 
 In ``rst_link_reset_after_fatal`` end A becomes fatal 4 cycles after the last
 beat of a forged acknowledge and is link reset in the next cycle. 48 ``phase``

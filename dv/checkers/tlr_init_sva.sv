@@ -393,6 +393,10 @@ module tlr_init_sva #(
   c_fresh_again :
   cover property (@(posedge clk) moved && init_fresh && !$past(init_fresh));
 
+  // Cover a stale phase 1 init flit dropped in a hold-off
+  c_holdoff_drops_phase1 :
+  cover property (@(posedge clk) rst_n && !link_reset && holding && rx_init && rx_fresh && rx_phase);
+
 endmodule
 
 bind tlr_init tlr_init_sva #(

@@ -179,6 +179,129 @@ task automatic test_first_cycle();
   send_and_settle(40, 40);
 endtask
 
+// Count the peer's init flits that reach a reset end in its hold-off
+int holdoff_init_seen = 0;
+int holdoff_fresh_phase1_seen = 0;
+
+task automatic count_holdoff_flits(input int e, input int cycles);
+  holdoff_init_seen = 0;
+  holdoff_fresh_phase1_seen = 0;
+  while (!(e ? rst_n_b : rst_n_a)) @(negedge clk);
+  repeat (cycles) begin
+    @(negedge clk);
+    if (e ? (u_b.s_phy_rx_valid && u_b.s_phy_rx_sof && u_b.s_phy_rx_data[3:0] == FLIT_INIT) :
+            (u_a.s_phy_rx_valid && u_a.s_phy_rx_sof && u_a.s_phy_rx_data[3:0] == FLIT_INIT)) begin
+      holdoff_init_seen++;
+      if (e ? (u_b.s_phy_rx_data[21] && u_b.s_phy_rx_data[22]) :
+              (u_a.s_phy_rx_data[21] && u_a.s_phy_rx_data[22]))
+        holdoff_fresh_phase1_seen++;
+    end
+  end
+endtask
+
+// Reset one end by rst_n, then link reset its peer only if the peer declares fatal
+// The reset end must come back without a fatal error of its own, whatever the peer sent
+// before the reset.
+task automatic reset_end_peer_recovers(input int e, input bit peer_must_fail, input string what);
+  int peer;
+  int fatal_before;
+  longint start;
+  bit peer_fatal;
+  logic [31:0] data;
+  logic [31:0] log;
+  peer = 1 - e;
+  reg_read(peer, ADDR_CNT_FATAL, data);
+  fatal_before = data;
+
+  // Reset the end and count stale init flits through its hold-off
+  $display("[cycle %0d] %s: reset end %s alone", cycle, what, end_name(e));
+  fork
+    count_holdoff_flits(e, 256);
+  join_none
+  tb_reset_end(e[0], 4);
+
+  // Wait for the peer to declare fatal or for both ends to be active
+  start = cycle;
+  peer_fatal = 1'b0;
+  do begin
+    reg_read(peer, ADDR_LINK_STATUS, data);
+    peer_fatal = data[2:0] == STATE_FATAL;
+  end while (!peer_fatal && !(active_a && active_b && cycle - start > 600) && cycle - start < 6000);
+  expect_that(peer_fatal || !peer_must_fail, $sformatf(
+              "%s: end %s not fatal after the reset of end %s (state %0d)", what, end_name(peer),
+              end_name(e), data[2:0]));
+
+  // Link reset the fatal peer at once
+  if (peer_fatal) begin
+    reg_read(peer, ADDR_FATAL_LOG, log);
+    $display("[cycle %0d] %s: end %s fatal with FATAL_LOG %08h", cycle, what, end_name(peer), log);
+    expect_that(log[0] && log[7:4] == 5, $sformatf(
+                "%s: end %s FATAL_LOG %08h, expected cause 5", what, end_name(peer), log));
+    expect_fatal_log(peer, log);
+    reg_expect(e, ADDR_LINK_STATUS, 32'h27, 32'h21, {what, ": the reset end waits fresh in init"});
+    $display("[cycle %0d] %s: link reset of end %s only", cycle, what, end_name(peer));
+    reg_write(peer, ADDR_FATAL_LOG, 1);
+    reg_write(peer, ADDR_CTRL, 32'h1);
+  end else begin
+    $display("[cycle %0d] %s: end %s went fresh and answered", cycle, what, end_name(peer));
+  end
+
+  // Expect both ends active with no further fatal error
+  start = cycle;
+  do begin
+    wait_cycles(50);
+    for (int i = 0; i < 2; i++) begin
+      reg_read(i, ADDR_LINK_STATUS, data);
+      if (data[2:0] == STATE_FATAL) begin
+        reg_read(i, ADDR_FATAL_LOG, log);
+        tb_fail($sformatf("%s: end %s fatal after the link reset of end %s only, FATAL_LOG %08h",
+                          what, end_name(i), end_name(peer), log));
+      end
+    end
+  end while (!test_failed && !(active_a && active_b) && cycle - start < 10000);
+  wait_state(e, STATE_ACTIVE, 100, {what, ": the reset end"});
+  wait_state(peer, STATE_ACTIVE, 100, {what, ": the peer"});
+  $display("[cycle %0d] %s: link active, %0d init flits of end %s reached end %s in its hold-off, %0d of them fresh phase 1",
+           cycle, what, holdoff_init_seen, end_name(peer), end_name(e), holdoff_fresh_phase1_seen);
+
+  // Deliver everything and check the fatal counts
+  wait_quiet_delivery(40000);
+  send_and_settle(50, 50);
+  reg_expect(e, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, {what, ": no fatal error at the reset end"});
+  reg_expect(peer, ADDR_CNT_FATAL, 32'hFFFF_FFFF, fatal_before + peer_fatal, {
+             what, ": one fatal error at most at the peer"});
+endtask
+
+// rst_n of one end just after the bring-up and again in mid-traffic, with only the peer link reset
+task automatic test_reset_one_end_holdoff();
+  int e;
+  int offset;
+  e = $urandom_range(1);
+  u_chan_ab.quiet = 1'b1;
+  u_chan_ba.quiet = 1'b1;
+
+  // Reset an end while the peer's fresh init flits are still in the channel
+  tb_reset_both();
+  u_agent_a.start_random(200, 1'b1);
+  u_agent_b.start_random(200, 1'b1);
+  while (!(e ? active_b : active_a)) @(posedge clk);
+  offset = $urandom_range(12);
+  $display("[cycle %0d] end %s active, reset in %0d cycles", cycle, end_name(e), offset);
+  wait_cycles(offset);
+  reset_end_peer_recovers(e, 1'b0, "first bring-up");
+  if (u_chan_ab.delay >= 32 && u_chan_ba.delay >= 32)
+    expect_that(holdoff_fresh_phase1_seen > 0,
+                "no fresh phase 1 init flit reached the reset end in its hold-off");
+
+  // Reset the other end in mid-traffic
+  u_agent_a.start_random(300, 1'b1);
+  u_agent_b.start_random(300, 1'b1);
+  wait_cycles(300 + $urandom_range(7));
+  reset_end_peer_recovers(1 - e, 1'b1, "mid-traffic");
+  $display("[cycle %0d] %0d flits A to B and %0d B to A delivered, %0d and %0d lost to the resets",
+           cycle, u_sb_ab.delivered, u_sb_ba.delivered, u_sb_ab.lost, u_sb_ba.lost);
+endtask
+
 string reset_request = "";
 int reset_test = 0;
 bit reset_finished = 1'b0;
@@ -190,6 +313,7 @@ task automatic run_reset(input string name, output bit found);
     "rst_one_end_b": reset_test = 2;
     "rst_link_reset": reset_test = 3;
     "rst_first_cycle": reset_test = 4;
+    "rst_one_end_holdoff": reset_test = 5;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -219,5 +343,11 @@ end
 initial begin
   wait (reset_test == 4);
   test_first_cycle();
+  reset_finished = 1'b1;
+end
+
+initial begin
+  wait (reset_test == 5);
+  test_reset_one_end_holdoff();
   reset_finished = 1'b1;
 end
