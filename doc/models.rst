@@ -22,23 +22,29 @@ Results
 ================  ==============================================  =========  ===========  =====
 Run               Size                                            States     Rules fired  Time
 ================  ==============================================  =========  ===========  =====
-tlr_msg           2-bit sequence, window 2, channel 2, 2 losses,  3,145,372  10,163,085   173 s
+tlr_msg           2-bit sequence, window 2, channel 2, 2 losses,  3,566,606  11,335,752   320 s
                   one reset or link drop, 2 tries, 1 retrain
-tlr_msg_escalate  as tlr_msg, with 3 losses, no reset or drop,    1,581,442  5,365,883    95 s
+tlr_msg_escalate  as tlr_msg, with 3 losses, no reset or drop,    1,581,442  5,365,883    185 s
                   1 try, 1 retrain
-tlr_pipe          2-bit sequence, window 2, FIFO of 4 beats       224,927    4,145,460    93 s
+tlr_pipe          2-bit sequence, window 2, FIFO of 4 beats       190,879    3,538,612    96 s
 ================  ==============================================  =========  ===========  =====
 
 All three runs pass with the rules listed under `Decisions for the
 specification`_. The script derives ``tlr_msg_escalate`` from ``tlr_msg.m`` by
 changing four constants, so that a retry escalates to a retrain and meets an
 error after it within the time limit. Times are for one core of the project
-machine.
+machine, measured while it also ran three layouts, so the message model needs
+``MODEL_TIME_LIMIT`` above 300 seconds on a machine that busy.
 
 The two message model runs are of the model with the init hold-off. A copy
 of it in which an end takes init flits during its hold-off fails the first run
 on the invariant that the acknowledge pointer never passes the far end's
-delivery.
+delivery. So does a copy in which a reset by ``rst_n`` starts no hold-off (and
+empties the reset end's own channel), after 118,026 states. There end 0 is reset
+while end 1's fresh ``phase`` 1 init flit and a retry acknowledge are still in
+the channel. End 0 takes the init flit, becomes active, and applies the
+acknowledge, sent for its old flit 0, to its new flit 0, which end 1 never
+received.
 
 A window of 2 with 2-bit sequence numbers is the smallest size at which the
 duplicate range (``d`` of 2 or 3) and the lost range (``d`` of 1) are both
@@ -66,9 +72,11 @@ The model contains:
   expected number on activation;
 - a new flit taken in two steps (beat 0, then beats 1 to 3), so that the link
   can leave ACTIVE in between;
-- a reset of one end by ``rst_n``, a link drop at one end or at both, and a
-  software link reset of a fatal end at any step, followed by the init
-  hold-off, in which the end drops received init flits;
+- a reset of one end by ``rst_n`` and a software link reset of a fatal end at
+  any step, each followed by the init hold-off, in which the end drops received
+  init flits. Both channels keep their flits through either reset, so the reset
+  end can still receive flits that its peer sent before it;
+- a link drop at one end or at both;
 - up to two lost or corrupted flits (a corrupted flit is seen as a bad CRC).
 
 Every flit carries a tag (its sequence number plus one generation bit) for the
@@ -98,10 +106,12 @@ The model leaves out:
 - timing. The retry timer expires only after its request has been answered or
   lost and every answer has arrived, including the flit that follows a retry
   acknowledge, and only while the peer is active or fatal. The init timer
-  expires only while the peer is fatal. The init hold-off after a link reset
-  ends at any step after the end's own flits sent before the reset have been
-  received, and then the peer's flits sent before it received the last of
-  them, which is what an ``INIT_HOLDOFF`` of at least a round trip gives;
+  expires only while the peer is fatal. The init hold-off after a reset or a
+  link reset ends at any step after the end's own flits sent before the reset
+  have been received, and then the peer's flits sent before it received the
+  last of them, which is what a hold-off of at least a round trip gives. After
+  ``rst_n`` that holds for channels within the reset value of
+  ``INIT_HOLDOFF``;
 - CRC and ECC injection, ECC errors and poisoned replays, and the registers.
 
 Pipeline model
@@ -229,9 +239,10 @@ interface specification.
    fresh phase 0 flit. An ACTIVE end ignores phase 1 init flits.
 7. The init timeout runs only in a non-fresh INIT. A fresh end keeps sending
    until its peer answers.
-8. After a link reset the end drops received init flits until every flit
-   that the peer sent before it had received the end's last flit from before
-   the reset has arrived, and keeps sending its own phase 0 flits meanwhile.
+8. After a link reset or a reset by ``rst_n`` the end drops received init
+   flits until every flit that the peer sent before it had received the end's
+   last flit from before the reset has arrived, and keeps sending its own
+   phase 0 flits meanwhile.
    Without this, a stale phase 1 init flit breaks the exchange (see
    `What the models found`_). The message model checks that an end in its
    hold-off has taken no flit, and software may link reset a fatal end at any

@@ -821,6 +821,9 @@ ruleset i: end_t do
     tidy(i);
   end;
 
+  -- A reset by rst_n starts the hold-off like a link reset. Both channels
+  -- keep their flits, so the peer's init flits sent before the reset can
+  -- still reach the reset end.
   rule "reset one end"
     resets_left > 0
   ==>
@@ -830,8 +833,12 @@ ruleset i: end_t do
     upset := true;
     undefine node[i];
     clear_link(i);
-    flush(i);
-    flush(peer(i));
+    node[i].holdoff := true;
+    old_flits[i] := chan[i].fill;
+    echo_flits[i] := 0;
+    if old_flits[i] = 0 then
+      echo_flits[i] := chan[peer(i)].fill;
+    end;
     tidy(i);
   end;
 
