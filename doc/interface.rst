@@ -535,12 +535,17 @@ A reset by ``rst_n`` needs the hold-off for the same reason. An end reset
 alone finds in its receive channel the flits that its peer sent before the
 reset. If the peer was still fresh, they can include ``phase`` 1 init flits,
 and without the hold-off the reset end would complete its exchange on them and
-send protocol flits before the peer had seen the reset. The peer then declares
-fatal on the reset end's ``phase`` 0 flits, and once the peer has been link
-reset, its fresh flits make the reset end declare fatal too. With the hold-off
-the reset end stays fresh in ``phase`` 0 until the peer has seen its reset, so
-only the peer declares fatal (or, if it is not committed, goes back to fresh
-and answers), and a link reset of the peer alone brings the link back.
+send protocol flits before the peer had seen the reset. An old acknowledge
+behind them could then free a new flit that the peer never received. The peer
+declares fatal on the reset end's ``phase`` 0 flits, and once the peer has been
+link reset, its fresh flits make the reset end declare fatal too. With the
+hold-off the reset end stays fresh in ``phase`` 0 until the peer has seen its
+reset, so only the peer declares fatal (or, if it is not committed, goes back
+to fresh and answers), and a link reset of the peer alone brings the link back.
+Flits that the reset end had accepted before the reset are delivered at most
+once and in order, and those not delivered are lost with its state, with no
+log. Every flit that the peer had accepted is delivered exactly once and in
+order, or lies in the range of the peer's fatal log.
 
 You will notice the hold-off after a reset of both ends together. The channels
 then hold no old flits, but each end still drops the other's init flits until
