@@ -190,15 +190,17 @@ task automatic drop_link_end(input int e, input int cycles);
   else release u_phy.link_up_a;
 endtask
 
-// Reset both ends and release B some cycles after A
-task automatic reset_b_late(input int lag);
-  @(posedge clk);
-  rst_n_a <= 1'b0;
-  rst_n_b <= 1'b0;
-  repeat (4) @(posedge clk);
-  rst_n_a <= 1'b1;
-  repeat (lag) @(posedge clk);
-  rst_n_b <= 1'b1;
+// Reset both ends and raise B's phy_link_up some cycles after A's
+// Keep both links down until the hold-offs that rst_n starts are over. Otherwise B's hold-off
+// drops A's phase 0 flits until A is in phase 1, and B never reaches phase 1 ahead of A.
+task automatic link_up_b_late(input int lag);
+  force u_phy.link_up_a = 1'b0;
+  force u_phy.link_up_b = 1'b0;
+  tb_reset_both();
+  wait_cycles(300);
+  release u_phy.link_up_a;
+  wait_cycles(lag);
+  release u_phy.link_up_b;
 endtask
 
 // Bring A up first and keep B in init until A's first flit other than init reaches it.
@@ -206,7 +208,7 @@ endtask
 task automatic bring_up_a_first();
   u_chan_ab.quiet = 1'b1;
   u_chan_ba.quiet = 1'b1;
-  reset_b_late(100);
+  link_up_b_late(100);
   while (!(u_a.m_phy_tx_valid && u_a.m_phy_tx_ready && u_a.m_phy_tx_sof &&
            u_a.m_phy_tx_data[3:0] == FLIT_INIT && u_a.m_phy_tx_data[22]))
     @(negedge clk);
@@ -683,6 +685,13 @@ task automatic case_link_drop_first_bringup(input int scenario);
   end
 
   if (scenario < 2) begin
+    // Wait for A's answer to B's fresh init flit, because B can be active again before it
+    for (int waited = 0; waited < 2000; waited++) begin
+      if (u_a.m_phy_tx_valid && u_a.m_phy_tx_ready && u_a.m_phy_tx_sof &&
+          u_a.m_phy_tx_data[3:0] == FLIT_INIT && u_a.m_phy_tx_data[21])
+        break;
+      @(negedge clk);
+    end
     wait_state(0, STATE_ACTIVE, 5000, "A after the drop");
     wait_state(1, STATE_ACTIVE, 5000, "B after the drop");
     reg_read(0, ADDR_FATAL_LOG, log);
@@ -704,32 +713,53 @@ task automatic case_link_drop_first_bringup(input int scenario);
   end
 endtask
 
-// Link reset after a fatal error while stale init flits may still be in flight
+// Reset of one end by rst_n while the peer's fresh phase 1 init flits are still in flight
 task automatic case_link_reset_stale_init();
   logic [31:0] log;
+  int stale;
   bring_up_a_first();
   u_agent_a.start_random(1, 1'b1);
   while (u_ref_a.type_count[FLIT_PROTOCOL] == 0) @(posedge clk);
   wait_cycles(8);
   expect_that(!active_b, "B already active when A sent its first flit");
+
+  // Reset A alone and count B's phase 1 init flits that reach it afterwards
   $display("[cycle %0d] reset A alone while B is in its first exchange", cycle);
+  stale = 0;
+  fork
+    begin
+      while (rst_n_a) @(negedge clk);
+      while (!rst_n_a) @(negedge clk);
+      repeat (255) begin
+        if (u_a.s_phy_rx_valid && u_a.s_phy_rx_sof && u_a.s_phy_rx_data[3:0] == FLIT_INIT &&
+            u_a.s_phy_rx_data[22])
+          stale++;
+        @(negedge clk);
+      end
+    end
+  join_none
   tb_reset_end(1'b0, 4);
   wait_delivered(1, 0, 2000);
 
-  wait_state(0, STATE_FATAL, 5000, "A on B's stale flits");
-  reg_read(0, ADDR_FATAL_LOG, log);
-  $display("[cycle %0d] A FATAL_LOG %08h", cycle, log);
-  expect_fatal_log(0, log);
-
-  // Wait the supported delay before the link reset
-  wait_cycles(200);
-  reg_write(0, ADDR_CTRL, 32'h1);
+  // Expect B to declare fatal on A's fresh phase 0 flits and A to wait fresh in init
   wait_state(1, STATE_FATAL, 5000, "B on A's fresh phase 0 init flit");
   reg_read(1, ADDR_FATAL_LOG, log);
+  $display("[cycle %0d] B FATAL_LOG %08h", cycle, log);
   expect_that(log[0] && log[7:4] == 5, $sformatf("B FATAL_LOG %08h, expected cause 5", log));
   expect_fatal_log(1, log);
-  recover_fatal_ends("the link after both link resets");
+  wait_cycles(300);
+  $display("[cycle %0d] %0d phase 1 init flits of B reached A in its hold-off", cycle, stale);
+  expect_that(stale > 0, "no phase 1 init flit of B reached A after its reset");
+  reg_expect(0, ADDR_LINK_STATUS, 32'h27, 32'h21, "A waits fresh in init");
+  reg_expect(0, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, "no fatal error at A");
+
+  // Link reset B alone and expect the link back
+  reg_write(1, ADDR_CTRL, 32'h1);
+  wait_state(0, STATE_ACTIVE, 5000, "A after B's link reset");
+  wait_state(1, STATE_ACTIVE, 5000, "B after its link reset");
   send_and_settle(40, 40);
+  reg_expect(0, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, "A never went fatal");
+  reg_expect(1, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 1, "one fatal error at B");
 endtask
 
 // Acknowledge that passes a pending rewind, then an init target
