@@ -199,7 +199,7 @@ The models in ``model/`` found the faults below beyond those already listed.
      - After a link reset the end ignores init flits for ``INIT_HOLDOFF``
        cycles (256 by default), which must cover the round trip, and keeps
        sending its own phase 0 flits. Software no longer waits.
-     - ``case_link_reset_stale_init`` (with the wait), assertions
+     - ``rst_link_reset_after_fatal``, assertions
        ``a_holdoff_unheard``, ``a_holdoff_drops_init`` and
        ``a_holdoff_over``, the message model
    * - M4

@@ -215,7 +215,7 @@ Features
        each
      - ``rst_one_end_a``, ``rst_one_end_b``, ``rst_link_reset``,
        ``rst_first_cycle``, ``rst_link_reset_after_fatal``,
-       ``rst_one_end_holdoff``
+       ``rst_one_end_holdoff``, ``case_link_reset_stale_init``
      - ``a_reset_quiet``, ``a_reset_to_down``, ``a_link_reset``,
        ``pready_reset``, ``a_holdoff_unheard``, ``a_holdoff_drops_init``
      - ``c_apb_after_rst_n``, ``c_apb_after_link_reset``, ``c_fatal_to_down``,
@@ -271,8 +271,8 @@ events they caused.
        ``cov_fatal_clear_meets_event``
      - ``c_req_window_error``, ``c_fatal_req_window``
    * - Fatal cause 3, acknowledge outside the outstanding range
-     - ``case_link_reset_stale_init``, ``cov_fatal_clear_ack_range``, the
-       replay buffer bench (``ack_error`` only)
+     - ``cov_fatal_clear_ack_range``, the replay buffer bench (``ack_error``
+       only)
      - ``c_fatal_ack_range``
    * - Fatal cause 4, peer's expected number outside the window
      - ``cov_init_window``, ``cov_fatal_causes_together``
@@ -484,8 +484,8 @@ cover points that watch it.
      - ``c_rewind_target_passed`` (reached by ``cov_rewind_target_passed``
        only)
    * - M3
-     - ``case_link_reset_stale_init``
-     - ``c_fatal_to_down``
+     - ``rst_link_reset_after_fatal``
+     - ``c_fatal_to_down``, ``c_holdoff_drops_phase1``
    * - M4
      - ``case_reset_skips_phase0``
      - ``c_fatal_peer_reset``
@@ -704,6 +704,75 @@ and is link reset at once, and both ends are active 508 cycles after A's link
 reset. On an RTL without the hold-off, A took a stale ``phase`` 1 init flit of B
 and sent a ``phase`` 1 flit 12 cycles after its link reset, which the reference
 model reported.
+
+Reset of one end with only its peer link reset
+----------------------------------------------
+
+``rst_one_end_holdoff`` checks the hold-off that a reset by ``rst_n`` starts.
+It resets both ends, offers traffic at both, and resets one end alone (chosen
+by the seed) 0 to 12 cycles after that end's first flit other than init, while
+its peer's fresh ``phase`` 1 init flits can still be in the channel. Later, with
+both ends active and traffic flowing, it resets the other end alone. After each
+reset the test acts as software. If the peer declares fatal, the test reads its
+log and link resets it at once, and it never link resets the reset end. The
+test fails unless all of these hold:
+
+- a fatal peer logs cause 5 with pointers that the reference model and the
+  scoreboard accept, and the reset end then reads fresh in init;
+- the peer declares fatal after the second reset;
+- no end declares fatal after the peer's link reset, and both ends are active
+  again within 10,000 cycles;
+- with channels of 32 cycles or more, at least one fresh ``phase`` 1 init flit
+  of the peer reaches the reset end in its hold-off after the first reset;
+- every accepted flit is delivered exactly once and in order or was lost to a
+  reset (a flit of the reset end, or one in the fatal peer's logged range), and
+  50 new flits each way are then delivered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Channel each way
+     - PHY stall
+     - First reset end
+     - Fresh ``phase`` 1 flits dropped in the first hold-off
+     - Result
+   * - 306
+     - 64 cycles
+     - pattern
+     - A
+     - 12
+     - pass
+   * - 307
+     - 100 cycles
+     - pattern
+     - B
+     - 21
+     - pass
+   * - 308
+     - 9 cycles
+     - random
+     - A
+     - 0
+     - pass
+   * - 309
+     - 100 cycles
+     - random
+     - A
+     - 20
+     - pass
+
+In every run the peer declared fatal after both resets, so each reset needed
+one link reset, of the peer only.
+
+``case_link_reset_stale_init`` (seed 410) resets A alone while B still sends
+fresh ``phase`` 1 init flits of the first exchange and after B has delivered a
+flit of A. The test brings A up first by raising A's ``phy_link_up`` 100 cycles
+before B's, once the hold-offs that ``rst_n`` started are over. It expects B to
+declare fatal with cause 5, A to wait fresh in init with no fatal error, and
+the link to come back after a link reset of B alone. In the run, 27 ``phase`` 1
+init flits of B reached A in its hold-off. Before the hold-off after ``rst_n``,
+the same case expected A to take those flits and declare fatal itself.
 
 Formal properties
 -----------------
@@ -1244,6 +1313,11 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
      - An end sets its fresh flag again after a fresh init flit
      - 3
      - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a``, ``case_link_drop_first_bringup_b``
+   * - ``c_holdoff_drops_phase1``
+     - ``tlr_init_sva``
+     - A fresh phase 1 init flit dropped in a hold-off (cycles counted)
+     - 990
+     - ``case_link_drop_first_bringup_c``, ``case_reset_one_end``, ``case_reset_skips_phase0`` and 17 more
    * - ``c_crc_count_saturated``
      - ``tlr_csr_sva``
      - ``CNT_CRC`` counts an event at 0xFFFFFFFF
