@@ -763,7 +763,11 @@ test fails unless all of these hold:
      - pass
 
 In every run the peer declared fatal after both resets, so each reset needed
-one link reset, of the peer only.
+one link reset, of the peer only. On a copy of the RTL from before the hold-off
+after ``rst_n``, with the reference model's rule of that time, seeds 306, 307
+and 309 fail. The reset end was already active when its peer declared fatal,
+and it declared fatal itself after the peer's link reset. Seed 308, with its
+9-cycle channels, passes there too.
 
 ``case_link_reset_stale_init`` (seed 410) resets A alone while B still sends
 fresh ``phase`` 1 init flits of the first exchange and after B has delivered a
