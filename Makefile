@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 RTL_FILES := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/tlr.f)
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_256x32.v
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage model formal formal-deep synth budget pnr gls mutants clean
+.PHONY: all lint lint-verilator lint-slang elab testbench test coverage model formal formal-deep synth budget pnr gls mutants clean
 
 all: lint elab test
 
@@ -28,8 +28,16 @@ elab:
 	bash scripts/elab.sh $(BUILD_DIR)/elab
 
 # Build both benches with line and cover point counters, so that make coverage
-# reports on this run instead of simulating the lists again
+# reports on this run instead of simulating the lists again. make mutants
+# builds with the same flags and object cache, so a mutant recompiles only the
+# generated files that its changed line touches.
 COVERAGE_FLAGS := --coverage-line --coverage-user
+TB_ENV = TB_VERILATOR_FLAGS="$(COVERAGE_FLAGS)" CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache \
+  CCACHE_BASEDIR=$(abspath $(BUILD_DIR))
+
+# Build the top-level testbench of make test without running it
+testbench:
+	$(TB_ENV) BUILD_DIR=$(abspath $(BUILD_DIR))/tb TB_BUILD_ONLY=1 bash scripts/run_tests.sh
 
 test:
 	python3 dv/tests/check_regs_header.py
@@ -37,8 +45,8 @@ test:
 	mkdir -p $(BUILD_DIR)/unit_rbuf/coverage $(BUILD_DIR)/tb/coverage
 	BUILD_DIR=$(abspath $(BUILD_DIR))/unit_rbuf UNIT_VERILATOR_FLAGS="$(COVERAGE_FLAGS)" \
 	  COVERAGE_DIR=$(abspath $(BUILD_DIR))/unit_rbuf/coverage bash dv/unit/rbuf/run.sh
-	BUILD_DIR=$(abspath $(BUILD_DIR))/tb TB_VERILATOR_FLAGS="$(COVERAGE_FLAGS)" \
-	  COVERAGE_DIR=$(abspath $(BUILD_DIR))/tb/coverage bash scripts/run_tests.sh
+	$(TB_ENV) BUILD_DIR=$(abspath $(BUILD_DIR))/tb COVERAGE_DIR=$(abspath $(BUILD_DIR))/tb/coverage \
+	  bash scripts/run_tests.sh
 
 coverage: test
 	BUILD_DIR=$(abspath $(BUILD_DIR)) bash scripts/coverage.sh
@@ -70,7 +78,7 @@ gls:
 	  bash scripts/gls.sh
 
 mutants:
-	BUILD_DIR=$(abspath $(BUILD_DIR))/mutants bash scripts/mutants.sh
+	$(TB_ENV) BUILD_DIR=$(abspath $(BUILD_DIR))/mutants bash scripts/mutants.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -112,34 +112,48 @@ YS
 (cd "$build" && yosys -q -l aig.log aig.ys > /dev/null 2>&1) ||
   { echo "proof: ERROR, yosys could not map the miter, see $build/aig.log"; exit 2; }
 
-# Prove that the miter output never rises. Interpolation runs first with a
-# short limit, because it closes some miters at once on which pdr runs out of
-# time (M30 once the transmit unit reports a poisoned flit from its output
-# stage). Only its proof is taken, and anything else goes on to pdr.
-verdict=undecided
-echo "proof: running scorr and interpolation"
-(cd "$build" && timeout "${PROOF_INT_LIMIT:-120}" yosys-abc \
-  -c "read_aiger miter.aig; strash; scorr; int" > int.log 2>&1) || true
-if grep -q "Property proved" "$build/int.log"; then
-  verdict=proved
-else
-  echo "proof: running scorr and pdr"
-  (cd "$build" && timeout "${PROOF_TIME_LIMIT:-1800}" yosys-abc \
-    -c "read_aiger miter.aig; print_stats; strash; scorr; print_stats; pdr" > abc.log 2>&1) || true
-  grep "i/o =" "$build/abc.log" | sed 's/\x1b\[[0-9;]*m//g; s/^/proof: /' || true
-  grep -q "Property proved" "$build/abc.log" && verdict=proved
-  grep -q "was asserted in frame" "$build/abc.log" && verdict=differs
-fi
+# Reduce the miter once by signal correspondence
+echo "proof: running scorr"
+(cd "$build" && timeout "${PROOF_TIME_LIMIT:-1800}" yosys-abc \
+  -c "read_aiger miter.aig; print_stats; strash; scorr; print_stats; write_aiger reduced.aig" \
+  > scorr.log 2>&1) || { echo "proof: ERROR, scorr did not finish, see $build/scorr.log"; exit 2; }
+grep "i/o =" "$build/scorr.log" | sed 's/\x1b\[[0-9;]*m//g; s/^/proof: /'
+latches=$(grep "i/o =" "$build/scorr.log" | tail -n 1 | sed -n 's/.*lat = *\([0-9]*\).*/\1/p')
+[ -n "$latches" ] && [ -f "$build/reduced.aig" ] ||
+  { echo "proof: ERROR, no reduced miter, see $build/scorr.log"; exit 2; }
 
-# Decide a miter that scorr has left without registers by one SAT call,
-# because pdr reports such a miter as undecided
-latches=$(grep "i/o =" "$build/abc.log" 2> /dev/null | tail -n 1 | sed -n 's/.*lat = *\([0-9]*\).*/\1/p' || true)
-if [ "$verdict" = undecided ] && [ "$latches" = 0 ]; then
+verdict=undecided
+if [ "$latches" = 0 ]; then
+  # Decide a miter without registers by one SAT call, which pdr reports as undecided
   echo "proof: scorr removed every register, running sat"
   (cd "$build" && timeout "${PROOF_TIME_LIMIT:-1800}" yosys-abc \
-    -c "read_aiger miter.aig; strash; scorr; sat" > sat.log 2>&1) || true
+    -c "read_aiger reduced.aig; sat" > sat.log 2>&1) || true
   grep -q "^UNSATISFIABLE" "$build/sat.log" && verdict=proved
   grep -q "^SATISFIABLE" "$build/sat.log" && verdict=differs
+else
+  # Run interpolation and pdr side by side and take the first decision.
+  # Interpolation closes some miters at once on which pdr runs out of time
+  # (M30), and pdr closes others (M26). Only a proof is taken from
+  # interpolation, which stops at its own shorter limit.
+  echo "proof: running interpolation and pdr"
+  (cd "$build" && exec timeout "${PROOF_INT_LIMIT:-300}" yosys-abc \
+    -c "read_aiger reduced.aig; int" > int.log 2>&1) &
+  int_pid=$!
+  (cd "$build" && exec timeout "${PROOF_TIME_LIMIT:-1800}" yosys-abc \
+    -c "read_aiger reduced.aig; pdr" > abc.log 2>&1) &
+  pdr_pid=$!
+  running=2
+  while [ "$running" -gt 0 ] && [ "$verdict" = undecided ]; do
+    wait -n "$int_pid" "$pdr_pid" || true
+    running=$((running - 1))
+    grep -q "Property proved" "$build/int.log" && verdict=proved
+    grep -q "Property proved" "$build/abc.log" && verdict=proved
+    grep -q "was asserted in frame" "$build/abc.log" && verdict=differs
+  done
+  kill "$int_pid" "$pdr_pid" 2> /dev/null || true
+  wait "$int_pid" "$pdr_pid" 2> /dev/null || true
+  grep -q "Property proved" "$build/int.log" && echo "proof: interpolation proved the miter"
+  grep -q "Property proved" "$build/abc.log" && echo "proof: pdr proved the miter"
 fi
 
 case "$verdict" in
@@ -148,7 +162,7 @@ case "$verdict" in
     ;;
   differs)
     echo "proof: $id FAIL, the units differ, see $build/abc.log"
-    grep -h -E "was asserted in frame|^SATISFIABLE" "$build/abc.log" "$build/sat.log" 2> /dev/null | tail -n 1 || true
+    grep -h -E "was asserted in frame|^SATISFIABLE" "$build"/abc.log "$build"/sat.log 2> /dev/null | tail -n 1 || true
     exit 1
     ;;
   *)

@@ -26,34 +26,24 @@ build=$(cd "$build" && pwd)
 [ -f "$table" ] || { echo "mutants: FAIL, no table at $table"; exit 1; }
 command -v verilator > /dev/null || { echo "mutants: FAIL, verilator is not on PATH"; exit 1; }
 
-# Build without C++ optimisation, one compile job per mutant
-# Leave out the precompiled header. GCC writes it differently in every build,
-# and every file compiled against it would then miss the cache.
-export TB_MAKEFLAGS=${TB_MAKEFLAGS:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VK_PCH_I_FAST= VK_PCH_I_SLOW=}
-export BUILD_JOBS=${MUTANT_BUILD_JOBS:-1}
+# Build with the flags of make test and its object cache, so that a mutant
+# compiles only the generated files that its one changed line touches
+export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+export BUILD_JOBS=${MUTANT_BUILD_JOBS:-2}
+command -v ccache > /dev/null || echo "mutants: ccache not found, every mutant compiles from scratch"
+if command -v ccache > /dev/null; then
+  ccache --zero-stats > /dev/null
+fi
 
 # Stop a hung mutant by the cycle watchdog long before the wall-clock limits.
 # The limit is about twice the longest test in the lists (63,000 cycles).
 export TB_PLUSARGS=${TB_PLUSARGS:-+WATCHDOG=${MUTANT_WATCHDOG:-120000}}
 export TEST_TIMEOUT=${TEST_TIMEOUT:-1800}
 
-# Compile every generated file on its own. Verilator otherwise groups them by
-# the job count, and a group misses the cache when any file in it changed.
-export TB_VERILATOR_FLAGS=${MUTANT_VERILATOR_FLAGS:---output-groups 0}
-
-# Share compiled objects between mutants, which differ in a few generated files.
-# Every copy sits at the same depth under the build folder, so paths taken
-# relative to it hash alike.
-if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
-  export CCACHE_BASEDIR=$build
-  export CCACHE_NOHASHDIR=1
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-  ccache --zero-stats > /dev/null
-else
-  echo "mutants: ccache not found, every mutant compiles from scratch"
-fi
+# Run the seeds of a row two at a time and launch no more after the first
+# failure, which already kills the mutant
+export TEST_JOBS=${MUTANT_TEST_JOBS:-2}
+export TEST_STOP_AT_FAILURE=1
 
 # Copy the sources into a work folder
 copy_tree() {
@@ -106,15 +96,16 @@ run_formal() {
   fi
 }
 
-# Run the proof listed for a survivor, from the unmutated repository
+# Run the proof listed for a row from the unmutated repository. It prints the
+# verdict and its detail, which run_one puts in the row's line.
 run_proof() {
-  local id=$1 where=$2 detail=$3 work=$4
+  local id=$1 work=$2
   local command start status took
   command=$(grep -P "^$id\t" "$proofs" | cut -f2)
   start=$SECONDS
   if [[ ! "$command" =~ ^scripts/[A-Za-z0-9_]+\.sh( [A-Za-z0-9_]+)*$ ]] ||
     [ ! -f "$root/${command%% *}" ]; then
-    echo "$id PROOF_UNDECIDED $where ($detail, proof command '$command' cannot run)"
+    echo "PROOF_UNDECIDED|proof command '$command' cannot run"
     return
   fi
   # shellcheck disable=SC2086
@@ -123,10 +114,10 @@ run_proof() {
   status=$?
   took="$((SECONDS - start)) s"
   case "$status" in
-    0) echo "$id PROVED $where ($detail, $command passes in $took)" ;;
-    1) echo "$id PROOF_FAILED $where ($detail, $command finds a difference in $took)" ;;
-    124) echo "$id PROOF_UNDECIDED $where ($detail, $command timed out after $took)" ;;
-    *) echo "$id PROOF_UNDECIDED $where ($detail, $command ended undecided or in error in $took)" ;;
+    0) echo "PROVED|$command passes in $took" ;;
+    1) echo "PROOF_FAILED|$command finds a difference in $took" ;;
+    124) echo "PROOF_UNDECIDED|$command timed out after $took" ;;
+    *) echo "PROOF_UNDECIDED|$command ended undecided or in error in $took" ;;
   esac
 }
 
@@ -152,6 +143,14 @@ run_one() {
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
     'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' "$target"
 
+  # Start the proof of a row listed as equivalent beside its test. Its verdict
+  # counts only if the test survives.
+  local proof_pid=""
+  if [ -f "$proofs" ] && grep -qP "^$id\t" "$proofs"; then
+    run_proof "$id" "$work" > "$work/proof.verdict" &
+    proof_pid=$!
+  fi
+
   # Hand a formal task to its own runner
   local verdict
   if [[ "$test" == formal:* ]]; then
@@ -160,10 +159,14 @@ run_one() {
     verdict=$(run_test "$id" "$file:$line" "$test" "$work" "$start")
   fi
 
-  # Check a survivor listed as equivalent by running its proof again
-  if [[ "$verdict" == "$id SURVIVED "* ]] && [ -f "$proofs" ] && grep -qP "^$id\t" "$proofs"; then
-    local detail=${verdict#* SURVIVED $file:$line (}
-    verdict=$(run_proof "$id" "$file:$line" "${detail%)}" "$work")
+  # Take the proof's verdict for a survivor
+  if [ -n "$proof_pid" ]; then
+    wait "$proof_pid"
+    if [[ "$verdict" == "$id SURVIVED "* ]]; then
+      local detail=${verdict#* SURVIVED $file:$line (} kind text
+      IFS='|' read -r kind text < "$work/proof.verdict"
+      verdict="$id ${kind:-PROOF_UNDECIDED} $file:$line (${detail%)}, ${text:-the proof left no verdict})"
+    fi
   fi
   echo "$verdict"
 }
@@ -172,7 +175,8 @@ run_one() {
 run_test() {
   local id=$1 where=$2 test=$3 work=$4 start=$5
   local log=$work/test.log
-  (cd "$work/src" && BUILD_DIR="$work/tb" timeout "$time_limit" \
+  mkdir -p "$work/tb/coverage"
+  (cd "$work/src" && BUILD_DIR="$work/tb" COVERAGE_DIR="$work/tb/coverage" timeout "$time_limit" \
     bash scripts/run_tests.sh $test > "$log" 2>&1)
   local status=$?
   local took="$((SECONDS - start)) s"
@@ -203,14 +207,21 @@ grep -v '^#' "$table" | while IFS=$'\t' read -r id file line class old new test;
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "${test_override:-$test}"
 done > "$build/rows.tsv"
 
+# Start the rows with a proof first, because their proofs take longest
+if [ -f "$proofs" ]; then
+  awk -F'\t' 'NR == FNR { if ($1 !~ /^#/) listed[$1] = 1; next } { print ($1 in listed ? 0 : 1) "\t" $0 }' \
+    "$proofs" "$build/rows.tsv" | sort -s -t$'\t' -k1,1n | cut -f2- > "$build/rows.sorted"
+  mv "$build/rows.sorted" "$build/rows.tsv"
+fi
+
 # Build the unmutated copy first so that the mutants start from a warm cache.
 # Rows that all name formal tasks need no testbench.
 start_all=$SECONDS
 if cut -f6 "$build/rows.tsv" | grep -qv '^formal:'; then
   echo "mutants: building the unmutated testbench"
   copy_tree "$build/original"
-  (cd "$build/original/src" && BUILD_DIR="$build/original/tb" BUILD_JOBS=$jobs \
-    bash scripts/run_tests.sh none > "$build/original/build.log" 2>&1)
+  (cd "$build/original/src" && BUILD_DIR="$build/original/tb" BUILD_JOBS=$jobs TB_BUILD_ONLY=1 \
+    bash scripts/run_tests.sh > "$build/original/build.log" 2>&1)
   if [ ! -x "$build/original/tb/obj/tlr_tb" ]; then
     tail -n 20 "$build/original/build.log"
     echo "mutants: FAIL, the unmutated testbench does not build"

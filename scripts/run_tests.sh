@@ -24,23 +24,42 @@ rm -f "$history.new"
 # Build once
 # Every test task is inlined into one initial process, so split the generated
 # functions to keep the C++ compile to minutes.
-echo "Building testbench in $build_dir"
-# TB_VERILATOR_FLAGS adds options (coverage), TB_MAKEFLAGS sets the C++
-# optimisation (OPT_FAST=-O0 for mutant builds), TB_PLUSARGS adds plusargs to
-# every test (a shorter watchdog for mutant runs)
-# shellcheck disable=SC2086
-if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -O2 \
-    --output-split-cfuncs 2000 --top-module tlr_tb -f "$file_list" -LDFLAGS -lz \
-    ${TB_VERILATOR_FLAGS:-} ${TB_MAKEFLAGS:+-MAKEFLAGS "$TB_MAKEFLAGS"} \
-    --Mdir "$build_dir/obj" -o tlr_tb -j "${BUILD_JOBS:-2}" >"$log_dir/build.log" 2>&1; then
-  tail -n 30 "$log_dir/build.log"
-  echo "Build failed, see $log_dir/build.log"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
+# TB_VERILATOR_FLAGS adds options (coverage), TB_MAKEFLAGS adds make variables,
+# TB_PLUSARGS adds plusargs to every test (a shorter watchdog for mutant runs)
 binary=$build_dir/obj/tlr_tb
-build_seconds=$(($(date +%s) - start_all))
-echo "Built in ${build_seconds} s"
+build_seconds=0
+if [ "${TB_REUSE_BUILD:-0}" = 1 ] && [ -x "$binary" ]; then
+  echo "Reusing the testbench in $build_dir/obj"
+else
+  echo "Building testbench in $build_dir"
+
+  # Keep one object per generated file and leave out the precompiled header,
+  # so that a build in which one generated file changed (a mutant) takes the
+  # others from the object cache. GCC writes the header differently in every
+  # build, and every file compiled against it would miss the cache.
+  if command -v ccache >/dev/null && [ -n "${CCACHE_DIR:-}" ]; then
+    export OBJCACHE=ccache
+    export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$(cd "$build_dir/.." && pwd)}
+    export CCACHE_NOHASHDIR=1
+    export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  fi
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -O2 \
+      --output-split-cfuncs 2000 --output-groups 0 --top-module tlr_tb -f "$file_list" \
+      -LDFLAGS -lz ${TB_VERILATOR_FLAGS:-} \
+      -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW= ${TB_MAKEFLAGS:-}" \
+      --Mdir "$build_dir/obj" -o tlr_tb -j "${BUILD_JOBS:-2}" >"$log_dir/build.log" 2>&1; then
+    tail -n 30 "$log_dir/build.log"
+    echo "Build failed, see $log_dir/build.log"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  build_seconds=$(($(date +%s) - start_all))
+  echo "Built in ${build_seconds} s"
+fi
+if [ "${TB_BUILD_ONLY:-0}" = 1 ]; then
+  exit 0
+fi
 
 # Known issues match on the test name and, if given, the seed
 is_known() {
@@ -88,6 +107,9 @@ run_one() {
     fi
   fi
   printf '%s %s %s\n' "$result" "$seconds" "$reason" >"$result_file"
+  if [ "${TEST_STOP_AT_FAILURE:-0}" = 1 ] && grep -q "^TEST FAILED" "$log"; then
+    touch "$result_dir/stop"
+  fi
   if [ -n "$reason" ]; then
     echo "Finished $name seed $seed: $result in ${seconds} s ($reason)"
   else
@@ -124,12 +146,18 @@ order=$(for i in "${!names[@]}"; do
   echo "$i $secs"
 done | sort -s -k2,2nr | awk '{ print $1 }')
 
+# Launch no more tests after a failed check when TEST_STOP_AT_FAILURE is 1
 echo "Running ${#names[@]} tests with $jobs jobs"
+rm -f "$result_dir/stop"
 for i in $order; do
   rm -f "$result_dir/${names[$i]}_${seeds[$i]}"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
+  if [ -f "$result_dir/stop" ]; then
+    printf 'skipped - stopped at an earlier failure\n' >"$result_dir/${names[$i]}_${seeds[$i]}"
+    continue
+  fi
   echo "Running ${names[$i]} seed ${seeds[$i]} ${arguments[$i]}"
   run_one "${names[$i]}" "${seeds[$i]}" "${arguments[$i]}" &
 done
@@ -138,6 +166,7 @@ wait
 # Summarize in list order
 passed=0
 failed=0
+skipped=0
 unexpected=0
 width=4
 for name in "${names[@]}"; do [ ${#name} -gt $width ] && width=${#name}; done
@@ -161,6 +190,7 @@ for i in "${!names[@]}"; do
   case "$result" in
     passed) passed=$((passed + 1)) ;;
     known) failed=$((failed + 1)) ;;
+    skipped) skipped=$((skipped + 1)) ;;
     *)
       failed=$((failed + 1))
       unexpected=$((unexpected + 1))
@@ -186,5 +216,9 @@ fi
 echo
 echo "Targets: tx_lat <= 2, rx_lat <= 3, recovery <= 168, fill >= 99 error-free, >= 93 at 1e-3"
 echo "Wall time $(($(date +%s) - start_all)) s (build ${build_seconds} s) with $jobs jobs"
-echo "$passed passed, $failed failed"
+if [ $skipped -gt 0 ]; then
+  echo "$passed passed, $failed failed, $skipped skipped"
+else
+  echo "$passed passed, $failed failed"
+fi
 [ $unexpected -eq 0 ]

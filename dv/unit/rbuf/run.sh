@@ -24,23 +24,38 @@ sources=(
 mkdir -p "$build"
 status=0
 
-# Build and run each configuration
-for config in "8 64" "4 4"; do
-  read -r seq_w window <<<"$config"
-  name="seq${seq_w}_win${window}"
-  mdir="$build/$name"
-  echo "building $name in $mdir"
+configs=("8 64" "4 4")
+
+# Build every configuration at once
+build_config() {
+  local seq_w=$1 window=$2
+  local name="seq${seq_w}_win${window}"
   # UNIT_VERILATOR_FLAGS adds options (coverage)
   # shellcheck disable=SC2086
   verilator --binary --timing --assert -j 2 \
     -Wall ${UNIT_VERILATOR_FLAGS:-} \
     -I"$root/rtl" --top-module tb_rbuf \
     -GSEQ_W="$seq_w" -GWINDOW="$window" \
-    --Mdir "$mdir" -o Vtb_rbuf "${sources[@]}" >"$build/$name.build.log" 2>&1 || {
+    --Mdir "$build/$name" -o Vtb_rbuf "${sources[@]}" >"$build/$name.build.log" 2>&1
+}
+pids=()
+for config in "${configs[@]}"; do
+  read -r seq_w window <<<"$config"
+  echo "building seq${seq_w}_win${window} in $build/seq${seq_w}_win${window}"
+  build_config "$seq_w" "$window" &
+  pids+=($!)
+done
+
+# Run each configuration that built
+for index in "${!configs[@]}"; do
+  read -r seq_w window <<<"${configs[$index]}"
+  name="seq${seq_w}_win${window}"
+  mdir="$build/$name"
+  if ! wait "${pids[$index]}"; then
     echo "FAIL build $name (see $build/$name.build.log)"
     status=1
     continue
-  }
+  fi
 
   for seed in $seeds; do
     log="$build/$name.seed$seed.log"
