@@ -142,10 +142,16 @@ else
   (cd "$build" && exec timeout "${PROOF_TIME_LIMIT:-1800}" yosys-abc \
     -c "read_aiger reduced.aig; pdr" > abc.log 2>&1) &
   pdr_pid=$!
-  running=2
-  while [ "$running" -gt 0 ] && [ "$verdict" = undecided ]; do
-    wait -n "$int_pid" "$pdr_pid" || true
-    running=$((running - 1))
+  pending=("$int_pid" "$pdr_pid")
+  while [ "${#pending[@]}" -gt 0 ] && [ "$verdict" = undecided ]; do
+    finished=""
+    wait -n -p finished "${pending[@]}" || true
+    [ -n "$finished" ] || break
+    remaining=()
+    for pid in "${pending[@]}"; do
+      [ "$pid" = "$finished" ] || remaining+=("$pid")
+    done
+    pending=("${remaining[@]}")
     grep -q "Property proved" "$build/int.log" && verdict=proved
     grep -q "Property proved" "$build/abc.log" && verdict=proved
     grep -q "was asserted in frame" "$build/abc.log" && verdict=differs

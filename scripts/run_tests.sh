@@ -107,7 +107,7 @@ run_one() {
     fi
   fi
   printf '%s %s %s\n' "$result" "$seconds" "$reason" >"$result_file"
-  if [ "${TEST_STOP_AT_FAILURE:-0}" = 1 ] && grep -q "^TEST FAILED" "$log"; then
+  if [ "${TEST_STOP_AT_FAILURE:-0}" = 1 ] && grep -qE "^TEST FAILED|Assertion failed" "$log"; then
     touch "$result_dir/stop"
   fi
   if [ -n "$reason" ]; then
@@ -146,7 +146,7 @@ order=$(for i in "${!names[@]}"; do
   echo "$i $secs"
 done | sort -s -k2,2nr | awk '{ print $1 }')
 
-# Launch no more tests after a failed check when TEST_STOP_AT_FAILURE is 1
+# Launch no more tests after a failed check or assertion when TEST_STOP_AT_FAILURE is 1
 echo "Running ${#names[@]} tests with $jobs jobs"
 rm -f "$result_dir/stop"
 for i in $order; do
