@@ -1509,8 +1509,14 @@ Test time in CI
 ~~~~~~~~~~~~~~~
 
 CI runs ``make test coverage`` in one invocation, so the test lists are
-simulated once, on the build that counts coverage. The README gives the CI
-time measured by ``.ci/run``.
+simulated once, on the build that counts coverage. ``.ci/run`` first builds
+that testbench alone with ``make testbench``, while ``make formal`` starts on a
+quarter of the cores. It then runs ``make test coverage`` on the finished build
+and ``make mutants`` beside the proofs, the tests taking the larger share of
+the remaining cores. Every line of a stage is printed with the stage's name in
+brackets and kept in ``build/ci``, each stage reports its own result at the
+end, and CI fails when any of them fails. The README gives the CI time
+measured by ``.ci/run``.
 
 Mutants
 -------
@@ -1522,6 +1528,15 @@ script copies the repository for each row, applies the fault to the copy only
 and runs the row's test there, ``MUTANT_JOBS`` rows at a time. Rows are only
 appended, and a row leaves the table only when its line is gone or the fault no
 longer builds.
+
+Each copy is built with the flags of ``make test`` and through its object cache
+(``ccache`` in ``build/ccache``), with one object per generated file and no
+precompiled header. A mutant therefore compiles again only the one to three
+generated files that its changed line touches, and Verilator's own run is most
+of its build. A change that adds or removes a variable of the model (M32)
+changes the model's header, on which every generated file depends, so that row
+compiles the whole model. The seeds of a row's test run two at a time, and no
+seed is started after the first failure, which already kills the mutant.
 
 The test column names either a test of the simulation lists or a SymbiYosys
 task, written ``formal:FILE:TASK`` with a ``.sby`` file of ``dv/formal`` (for
@@ -1591,9 +1606,10 @@ libraries from ``FLOW_HOME``.
    * - ``scripts/mutant_reset_proof.sh``
      - A miter of the whole mutated unit against the original, with reset
        asserted in the first cycle and the SRAM macros cut out, checked by ABC
-       ``scorr`` and then interpolation (``int``, two minutes at most) or, if
-       that does not prove it, ``pdr``. A miter that ``scorr`` leaves without
-       registers is decided by one SAT call.
+       ``scorr``, then by interpolation (``int``, five minutes at most) and
+       ``pdr`` side by side, taking the first decision and only a proof from
+       interpolation. A miter that ``scorr`` leaves without registers is
+       decided by one SAT call.
    * - ``scripts/mutant_eqy.sh``
      - eqy with SAT induction, cutting both units at matching registers. It
        cannot see that a changed reset value is overwritten before use.
@@ -1603,10 +1619,14 @@ but eqy splits ``tlr_rbuf`` into 15,114 partitions and had not checked the first
 of them after ten minutes, so the cheaper proof is run instead.
 
 The table gives the proofs of the ``make mutants`` step of one ``.ci/run``
-on three cores, on the 8-core machine shared with layout runs. The proof first
-tries ABC interpolation for at most two minutes and takes only a proof from
-it, then ``pdr``. M30 is closed by interpolation, M26 by ``pdr``, and M11 by
-the SAT call after ``scorr`` has removed every register.
+on three cores, on the 8-core machine shared with layout runs, when
+interpolation still ran alone for two minutes before ``pdr`` started. M30 is
+closed by interpolation, M26 by ``pdr``, and M11 by the SAT call after
+``scorr`` has removed every register. With the two engines side by side, M11
+took 88 s and M26 672 s (519 s of it in ``pdr``) in one ``make mutants`` run of
+the rows of ``tlr_rbuf``, ``tlr_init`` and ``tlr_csr`` with two jobs at low
+priority, beside layout runs that kept the load average near 20 on the 8
+cores. M30 was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -1671,7 +1691,7 @@ the lists.
        depth 36
      - passes, so M32 survives
      - 154
-   * - ``err_both_directions`` (seeds 111 and 112), the row's test
+   * - ``err_both_directions`` (seeds 111 and 112), the row's earlier test
      - fails on ``a_rewind_start`` in cycles 3379 and 3349, so M32 is killed
      - 717
    * - The 84 entries of ``tests.list``, ``tests_error.list`` and
@@ -1696,9 +1716,9 @@ the channel to damage flit 255 and, 800 cycles later, flit 0, with
 replaced the first before flit 255 was sent. Only flit 0 was damaged (one
 recovery sample), and by the time its retry request was checked ``ack_ptr`` had
 reached 0, so the window no longer spanned the wrap. The test is kept as it
-was. ``err_both_directions`` is named in the row, because it kills M32
-earliest, in its second round, which damages flit 230 of each end while the
-full window runs past 255.
+was. The row first named ``err_both_directions``, which kills M32 in its
+second round, when flit 230 of each end is damaged while the full window runs
+past 255. It now names ``err_retry_across_wrap``, which kills it earlier.
 
 ``err_retry_across_wrap`` adds both requests to the channel, so flit 255 is
 damaged twice and flit 0 three times in each direction, and each end takes two
@@ -1737,6 +1757,13 @@ its check of fatal causes.
 
 Times are simulation time units, two to a clock cycle. The mutant table was
 not changed by this run, and ``make mutants`` was not run on it.
+
+``make mutants`` with ``MUTANT_IDS=M32`` was then run on the row naming
+``err_retry_across_wrap``. All three seeds failed ``a_rewind_start`` at the
+times above (3293, 3273 and 4265), each after 2 s of simulation, so the row is
+killed. The build took 1,176 s of the row's 1,182 s, with two build jobs at low
+priority beside layout runs, because the mutant removes variables of the model
+and so every generated file is compiled again.
 
 No task of ``make formal`` kills M32. ``pair_bmc`` cannot do so at any depth,
 because the pair harness checks P1, P3 and P6 only while neither end is fatal,
