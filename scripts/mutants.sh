@@ -27,9 +27,12 @@ build=$(cd "$build" && pwd)
 command -v verilator > /dev/null || { echo "mutants: FAIL, verilator is not on PATH"; exit 1; }
 
 # Build with the flags of make test and its object cache, so that a mutant
-# compiles only the generated files that its one changed line touches
+# compiles only the generated files that its one changed line touches. That is
+# one to three files for most rows, but a change that adds or removes a
+# variable of the model (M32) changes the header that every file includes, so
+# each row may start as many compile jobs as there are rows at a time.
 export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
-export BUILD_JOBS=${MUTANT_BUILD_JOBS:-2}
+export BUILD_JOBS=${MUTANT_BUILD_JOBS:-$jobs}
 command -v ccache > /dev/null || echo "mutants: ccache not found, every mutant compiles from scratch"
 if command -v ccache > /dev/null; then
   ccache --zero-stats > /dev/null
