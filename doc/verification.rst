@@ -1530,10 +1530,11 @@ appended, and a row leaves the table only when its line is gone or the fault no
 longer builds.
 
 Each copy is built with the flags of ``make test`` and through its object cache
-(``ccache`` in ``build/ccache``), with one object per generated file and no
-precompiled header. A mutant therefore compiles again only the one to three
-generated files that its changed line touches, and Verilator's own run is most
-of its build. A change that adds or removes a variable of the model (M32)
+(``ccache`` in ``build/ccache``), with one object per generated file. The
+precompiled header is taken from the cache too, unchanged, so the files
+compiled against it hit the cache. A mutant therefore compiles again only the
+one to three generated files that its changed line touches, and Verilator's own
+run is most of its build. A change that adds or removes a variable of the model (M32)
 changes the model's header, on which every generated file depends, so that row
 compiles the whole model. The seeds of a row's test run two at a time, and no
 seed is started after the first failure, which already kills the mutant.

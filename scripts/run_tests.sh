@@ -33,10 +33,11 @@ if [ "${TB_REUSE_BUILD:-0}" = 1 ] && [ -x "$binary" ]; then
 else
   echo "Building testbench in $build_dir"
 
-  # Keep one object per generated file and leave out the precompiled header,
-  # so that a build in which one generated file changed (a mutant) takes the
-  # others from the object cache. GCC writes the header differently in every
-  # build, and every file compiled against it would miss the cache.
+  # Keep one object per generated file, so that a build in which one generated
+  # file changed (a mutant) takes the others from the object cache. GCC writes
+  # the precompiled header differently in every build, but the cache hands the
+  # same header back when its source is unchanged, so the files compiled
+  # against it still hit.
   if command -v ccache >/dev/null && [ -n "${CCACHE_DIR:-}" ]; then
     export OBJCACHE=ccache
     export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$(cd "$build_dir/.." && pwd)}
@@ -47,7 +48,7 @@ else
   if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -O2 \
       --output-split-cfuncs 2000 --output-groups 0 --top-module tlr_tb -f "$file_list" \
       -LDFLAGS -lz ${TB_VERILATOR_FLAGS:-} \
-      -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW= ${TB_MAKEFLAGS:-}" \
+      ${TB_MAKEFLAGS:+-MAKEFLAGS "$TB_MAKEFLAGS"} \
       --Mdir "$build_dir/obj" -o tlr_tb -j "${BUILD_JOBS:-2}" >"$log_dir/build.log" 2>&1; then
     tail -n 30 "$log_dir/build.log"
     echo "Build failed, see $log_dir/build.log"
