@@ -171,6 +171,9 @@ run_one() {
       verdict="$id ${kind:-PROOF_UNDECIDED} $file:$line (${detail%)}, ${text:-the proof left no verdict})"
     fi
   fi
+
+  # Drop the row's objects, which the cache holds, to keep a whole run's disk use small
+  rm -f "$work"/tb/obj/*.o "$work"/tb/obj/*.gch "$work"/tb/obj/*.a
   echo "$verdict"
 }
 
