@@ -44,8 +44,12 @@ else
     export CCACHE_NOHASHDIR=1
     export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
   fi
+  # Leave out Verilator's assignment lifetime passes. They take about a third
+  # of its own time on this testbench, which every mutant pays again, and
+  # make no measurable difference to the simulation speed.
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -O2 \
+      -fno-life -fno-life-post \
       --output-split-cfuncs 2000 --output-groups 0 --top-module tlr_tb -f "$file_list" \
       -LDFLAGS -lz ${TB_VERILATOR_FLAGS:-} \
       ${TB_MAKEFLAGS:+-MAKEFLAGS "$TB_MAKEFLAGS"} \
