@@ -1627,7 +1627,8 @@ closed by interpolation, M26 by ``pdr``, and M11 by the SAT call after
 took 88 s and M26 672 s (519 s of it in ``pdr``) in one ``make mutants`` run of
 the rows of ``tlr_rbuf``, ``tlr_init`` and ``tlr_csr`` with two jobs at low
 priority, beside layout runs that kept the load average near 20 on the 8
-cores. M30 was not run again.
+cores. In a later run with three jobs at a load average near 14, M11 took 76 s,
+M26 537 s and M30 56 s, closed by interpolation.
 
 .. list-table::
    :header-rows: 1
@@ -1764,7 +1765,9 @@ not changed by this run, and ``make mutants`` was not run on it.
 times above (3293, 3273 and 4265), each after 2 s of simulation, so the row is
 killed. The build took 1,176 s of the row's 1,182 s, with two build jobs at low
 priority beside layout runs, because the mutant removes variables of the model
-and so every generated file is compiled again.
+and so every generated file is compiled again. With the precompiled header
+kept in the build, the same row took 500 s (build 498 s) in a later run at a
+lower load, and stopped after the first two seeds had failed.
 
 No task of ``make formal`` kills M32. ``pair_bmc`` cannot do so at any depth,
 because the pair harness checks P1, P3 and P6 only while neither end is fatal,
