@@ -33,9 +33,10 @@ command -v verilator > /dev/null || { echo "mutants: FAIL, verilator is not on P
 # each row may start as many compile jobs as there are rows at a time.
 export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 export BUILD_JOBS=${MUTANT_BUILD_JOBS:-$jobs}
-command -v ccache > /dev/null || echo "mutants: ccache not found, every mutant compiles from scratch"
 if command -v ccache > /dev/null; then
   ccache --zero-stats > /dev/null
+else
+  echo "mutants: ccache not found, every mutant compiles from scratch"
 fi
 
 # Stop a hung mutant by the cycle watchdog long before the wall-clock limits.
