@@ -1512,8 +1512,9 @@ CI runs ``make test coverage`` in one invocation, so the test lists are
 simulated once, on the build that counts coverage. ``.ci/run`` first builds
 that testbench alone with ``make testbench``, while ``make formal`` starts on a
 quarter of the cores. It then runs ``make test coverage`` on the finished build
-and ``make mutants`` beside the proofs, the tests taking the larger share of
-the remaining cores. Every line of a stage is printed with the stage's name in
+and ``make mutants`` beside the proofs. The mutants run at a lower priority, so
+the tests, which have a wall-clock limit, keep their cores, and the mutants
+take every core left over. Every line of a stage is printed with the stage's name in
 brackets and kept in ``build/ci``, each stage reports its own result at the
 end, and CI fails when any of them fails. The README gives the CI time
 measured by ``.ci/run``.
