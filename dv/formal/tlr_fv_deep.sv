@@ -86,8 +86,9 @@ module tlr_fv_deep #(
   wire [7:0] delivered_a;
 
   tlr_fv_two_end #(
-      .SEQ_W (SEQ_W),
-      .WINDOW(WINDOW)
+      .SEQ_W        (SEQ_W),
+      .WINDOW       (WINDOW),
+      .HOLDOFF_RESET(16'd0)
   ) u_ends (
       .clk           (clk),
       .rst_n         (rst_n),

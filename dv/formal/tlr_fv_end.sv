@@ -64,8 +64,9 @@ module tlr_fv_end (
   wire         m_phy_tx_valid;
 
   tlr_top #(
-      .SEQ_W (SEQ_W),
-      .WINDOW(WINDOW)
+      .SEQ_W        (SEQ_W),
+      .WINDOW       (WINDOW),
+      .HOLDOFF_RESET(16'd0)
   ) u_top (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -57,7 +57,8 @@ module tlr_fv_mark (
       .SEQ_W        (SEQ_W),
       .WINDOW       (WINDOW),
       .RETRY_TIMEOUT(RETRY_TIMEOUT),
-      .INIT_TIMEOUT (INIT_TIMEOUT)
+      .INIT_TIMEOUT (INIT_TIMEOUT),
+      .HOLDOFF_RESET(16'd0)
   ) u_ends (
       .clk           (clk),
       .rst_n         (rst_n),

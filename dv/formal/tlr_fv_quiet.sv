@@ -85,8 +85,9 @@ module tlr_fv_quiet #(
   wire [7:0] delivered_b;
 
   tlr_fv_two_end #(
-      .SEQ_W (SEQ_W),
-      .WINDOW(WINDOW)
+      .SEQ_W        (SEQ_W),
+      .WINDOW       (WINDOW),
+      .HOLDOFF_RESET(16'd0)
   ) u_ends (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -4,7 +4,8 @@ module tlr_fv_two_end #(
     parameter SEQ_W = 4,
     parameter WINDOW = 4,
     parameter [31:0] RETRY_TIMEOUT = 32'd16,
-    parameter [31:0] INIT_TIMEOUT = 32'd48
+    parameter [31:0] INIT_TIMEOUT = 32'd48,
+    parameter [15:0] HOLDOFF_RESET
 ) (
     input wire clk,
     input wire rst_n,
@@ -137,8 +138,9 @@ module tlr_fv_two_end #(
   wire rx_valid_b;
 
   tlr_top #(
-      .SEQ_W (SEQ_W),
-      .WINDOW(WINDOW)
+      .SEQ_W        (SEQ_W),
+      .WINDOW       (WINDOW),
+      .HOLDOFF_RESET(HOLDOFF_RESET)
   ) u_a (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -173,8 +175,9 @@ module tlr_fv_two_end #(
   );
 
   tlr_top #(
-      .SEQ_W (SEQ_W),
-      .WINDOW(WINDOW)
+      .SEQ_W        (SEQ_W),
+      .WINDOW       (WINDOW),
+      .HOLDOFF_RESET(HOLDOFF_RESET)
   ) u_b (
       .clk             (clk),
       .rst_n           (rst_n),
