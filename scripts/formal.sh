@@ -34,8 +34,13 @@ case "$set_name" in
     ;;
   deep)
     tasks=(
+      "deep_p7      tlr_fv_deep.sby  bounded    P7 with short timeouts, through a retrain and the whole bound of 72"
       "deep_bmc     tlr_fv_deep.sby  bounded    P1 both ways with both packers and faults from reset, P7 (bound not reached)"
+      "deep_p7_burst tlr_fv_deep.sby bounded    P7 settings, a burst up to a retrain costs no second retrain"
+      "deep_p7_reach tlr_fv_deep.sby reach      P7 flit waits and is delivered in the quiet period after a retrain"
       "deep_retry   tlr_fv_deep.sby  reach      P1 request after the numbers wrap, replayed and delivered"
+      "deep_p7_single tlr_fv_deep.sby bounded   P7 settings, one lost flit costs no retrain"
+      "deep_p7_answer tlr_fv_deep.sby bounded   P7 retrain request held in retrain, with the PHY answering at once"
       "deep_wrap    tlr_fv_deep.sby  reach      P1 delivery after the numbers wrap"
     )
     ;;
@@ -93,7 +98,7 @@ total=$(($(date +%s) - total_start))
 # Print the table and fail on anything but a pass
 failed=0
 echo
-printf '%-13s %-9s %-9s %-7s %6s %6s  %s\n' task kind depth result secs cpu properties
+printf '%-14s %-9s %-9s %-7s %6s %6s  %s\n' task kind depth result secs cpu properties
 for entry in "${tasks[@]}"; do
   read -r name file kind properties <<< "$entry"
   if [ -f "$build_dir/$name.result" ]; then
@@ -102,7 +107,7 @@ for entry in "${tasks[@]}"; do
     depth=- status=ERROR secs=- cpu=-
   fi
   case "$status" in PASS | REACHED) ;; *) failed=$((failed + 1)) ;; esac
-  printf '%-13s %-9s %-9s %-7s %6s %6s  %s\n' "$name" "$kind" "$depth" "$status" "$secs" "$cpu" \
+  printf '%-14s %-9s %-9s %-7s %6s %6s  %s\n' "$name" "$kind" "$depth" "$status" "$secs" "$cpu" \
     "$properties"
 done
 echo

@@ -10,7 +10,20 @@ module tlr_fv_deep #(
     // failing period open
     parameter FAULT_CYCLES = 0,
     // Set to 0 to send zero payloads, for a task that leaves out P1
-    parameter TAGGED = 1
+    parameter TAGGED = 1,
+    parameter [31:0] RETRY_TIMEOUT = 32'd16,
+    parameter [31:0] INIT_TIMEOUT = 32'd48,
+    parameter [15:0] HOLDOFF_RESET = 16'd0,
+    // Turn the channel quiet right after the first dropped or corrupted
+    // flit, with no PHY stall before it
+    parameter SINGLE_FAULT = 0,
+    // From this cycle on until an end asks for a retrain or the solver turns
+    // the channel quiet, corrupt every flit from A to B and drop every flit
+    // from B to A, with no other fault (0 means no burst)
+    parameter BURST = 0,
+    // Answer a retrain request no earlier than its second cycle when set,
+    // because a PHY answer in the cycle in which the request rises is lost
+    parameter RETRAIN_WAIT = 0
 ) (
     input wire clk,
 
@@ -34,6 +47,7 @@ module tlr_fv_deep #(
   localparam WINDOW = 4;
   localparam [3:0] TYPE_PROTOCOL = 4'h1;
   localparam [2:0] LINK_ACTIVE = 3'd2;
+  localparam [2:0] LINK_RETRAIN = 3'd3;
   localparam [2:0] LINK_FATAL = 3'd4;
   localparam [2:0] SRC_REPLAY = 3'd3;
 
@@ -51,22 +65,41 @@ module tlr_fv_deep #(
   // quiet cycles see constants.
   reg quiet_reg;
   wire [7:0] delivered_b;
+  wire fault_hit;
+  wire retrain;
 
   wire ended = FAULT_CYCLES != 0 && cycle_reg >= FAULT_CYCLES;
   wire quiet = rst_n && (quiet_reg || quiet_now || ended);
-  wire failing = !quiet && delivered_b >= FAULTS_FROM;
+  wire failing = !quiet && delivered_b >= FAULTS_FROM && BURST == 0;
+  wire burst = BURST != 0 && cycle_reg >= BURST && !quiet;
 
   always @(posedge clk) begin
     if (!rst_n) quiet_reg <= 1'b0;
-    else quiet_reg <= quiet;
+    else quiet_reg <= quiet || (SINGLE_FAULT != 0 && fault_hit) || (BURST != 0 && retrain);
   end
 
   wire retrain_req_a;
   wire retrain_req_b;
-  wire ready_a = !(failing && stall_a);
-  wire ready_b = !(failing && stall_b);
-  wire done_a = retrain_req_a && (!failing || retrain_done_a);
-  wire done_b = retrain_req_b && (!failing || retrain_done_b);
+  wire stalls = failing && SINGLE_FAULT == 0;
+  wire ready_a = !(stalls && stall_a);
+  wire ready_b = !(stalls && stall_b);
+  reg retrain_a_reg;
+  reg retrain_b_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retrain_a_reg <= 1'b0;
+      retrain_b_reg <= 1'b0;
+    end else begin
+      retrain_a_reg <= retrain_req_a;
+      retrain_b_reg <= retrain_req_b;
+    end
+  end
+
+  wire answer_a = retrain_req_a && (RETRAIN_WAIT == 0 || retrain_a_reg);
+  wire answer_b = retrain_req_b && (RETRAIN_WAIT == 0 || retrain_b_reg);
+  wire done_a = answer_a && (!failing || retrain_done_a);
+  wire done_b = answer_b && (!failing || retrain_done_b);
 
   // Offer tagged flits from both packers, numbered in acceptance order
   wire tx_sof_a;
@@ -88,7 +121,9 @@ module tlr_fv_deep #(
   tlr_fv_two_end #(
       .SEQ_W        (SEQ_W),
       .WINDOW       (WINDOW),
-      .HOLDOFF_RESET(16'd0)
+      .RETRY_TIMEOUT(RETRY_TIMEOUT),
+      .INIT_TIMEOUT (INIT_TIMEOUT),
+      .HOLDOFF_RESET(HOLDOFF_RESET)
   ) u_ends (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -105,8 +140,8 @@ module tlr_fv_deep #(
       .ready_a       (ready_a),
       .ready_b       (ready_b),
       .drop_ab       (failing && drop_ab),
-      .drop_ba       (failing && drop_ba),
-      .corrupt_ab    (failing && corrupt_ab),
+      .drop_ba       (failing && drop_ba || burst),
+      .corrupt_ab    (failing && corrupt_ab || burst),
       .corrupt_ba    (failing && corrupt_ba),
       .retrain_done_a(done_a),
       .retrain_done_b(done_b),
@@ -123,6 +158,7 @@ module tlr_fv_deep #(
   wire [2:0] state_a = u_ends.u_a.link_state;
   wire [2:0] state_b = u_ends.u_b.link_state;
   wire fatal = state_a == LINK_FATAL || state_b == LINK_FATAL;
+  assign retrain = retrain_req_a || retrain_req_b;
   wire injecting = u_ends.u_a.inject_ecc_single || u_ends.u_a.inject_ecc_double ||
       u_ends.u_b.inject_ecc_single || u_ends.u_b.inject_ecc_double;
 
@@ -162,6 +198,64 @@ module tlr_fv_deep #(
         p7_response_ba : assert (wait_ba_reg < RESPONSE_BOUND);
       end
     end
+  end
+
+  // Find the first flit that the channel drops or corrupts
+  wire start_a = u_ends.phy_tx_valid_a && ready_a && u_ends.phy_tx_sof_a;
+  wire start_b = u_ends.phy_tx_valid_b && ready_b && u_ends.phy_tx_sof_b;
+  assign fault_hit = failing && (start_a && (drop_ab || corrupt_ab) || start_b && (drop_ba || corrupt_ba));
+
+  // Hold the retrain request for as long as the link is in retrain
+  always @(posedge clk) begin
+    if (rst_n) begin
+      p7_retrain_held_a : assert (state_a != LINK_RETRAIN || retrain_req_a);
+      p7_retrain_held_b : assert (state_b != LINK_RETRAIN || retrain_req_b);
+    end
+  end
+
+  // Recover from one lost flit without a retrain
+  always @(posedge clk) begin
+    if (rst_n && SINGLE_FAULT != 0) p7_single_no_retrain : assert (!retrain && !fatal);
+  end
+
+  // Retrain each end at most once after a burst
+  reg [1:0] retrains_a_reg;
+  reg [1:0] retrains_b_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retrains_a_reg <= 2'd0;
+      retrains_b_reg <= 2'd0;
+    end else begin
+      if (retrain_req_a && !retrain_a_reg && retrains_a_reg != 2'd3) retrains_a_reg <= retrains_a_reg + 2'd1;
+      if (retrain_req_b && !retrain_b_reg && retrains_b_reg != 2'd3) retrains_b_reg <= retrains_b_reg + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && BURST != 0)
+      p7_burst_one_retrain : assert (!fatal && retrains_a_reg < 2'd2 && retrains_b_reg < 2'd2);
+  end
+
+  // Witness a flit that waits in the quiet period from before the end of a
+  // retrain until it is delivered with both ends active again
+  reg [7:0] since_retrain_reg;
+
+  wire retrain_end = retrain_a_reg && !retrain_req_a || retrain_b_reg && !retrain_req_b;
+
+  always @(posedge clk) begin
+    if (!rst_n) since_retrain_reg <= 8'd0;
+    else if (retrain_end) since_retrain_reg <= 8'd1;
+    else if (since_retrain_reg != 8'd0 && since_retrain_reg != 8'hFF)
+      since_retrain_reg <= since_retrain_reg + 8'd1;
+  end
+
+  wire retrained = since_retrain_reg != 8'd0 && state_a == LINK_ACTIVE && state_b == LINK_ACTIVE;
+  wire late_ab = deliver_b && wait_ab_reg > since_retrain_reg;
+  wire late_ba = deliver_a && wait_ba_reg > since_retrain_reg;
+
+  always @(posedge clk) begin
+    if (rst_n && !fatal) w_p7_retrain : assert (!(retrained && (late_ab || late_ba)));
   end
 
   // Witness a delivery after the numbers wrap, and a replay after the wrap
