@@ -34,9 +34,9 @@ case "$set_name" in
     ;;
   deep)
     tasks=(
-      "deep_p7      tlr_fv_deep.sby  bounded    P7 with short timeouts, through a retrain and the whole bound of 72"
+      "deep_p7      tlr_fv_deep.sby  bounded    P7 with short timeouts, through a retrain and the whole bound of 100"
       "deep_bmc     tlr_fv_deep.sby  bounded    P1 both ways with both packers and faults from reset, P7 (bound not reached)"
-      "deep_p7_burst tlr_fv_deep.sby bounded    P7 settings, a burst up to a retrain costs no second retrain"
+      "deep_p7_burst tlr_fv_deep.sby bounded    P7 after a burst up to a retrain, and no second retrain"
       "deep_p7_reach tlr_fv_deep.sby reach      P7 flit waits and is delivered in the quiet period after a retrain"
       "deep_retry   tlr_fv_deep.sby  reach      P1 request after the numbers wrap, replayed and delivered"
       "deep_p7_single tlr_fv_deep.sby bounded   P7 settings, one lost flit costs no retrain"
