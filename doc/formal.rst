@@ -46,9 +46,12 @@ failing task in its ``engine_0`` folder.
 Tasks that take longer than about ten minutes on one core are kept out of CI.
 You run them with ``make formal-deep``, which calls the same script with
 ``FORMAL_SET=deep`` and writes to ``build/formal-deep``. The deep tasks have
-time limits of 3,600 s (``deep_bmc``) and 1,800 s (the two reach tasks), and the
-same rule applies, so a task that reaches its limit fails. The script rejects an
-unknown ``FORMAL_SET``.
+time limits of 4,200 s (``deep_p7``), 3,600 s (``deep_bmc`` and
+``deep_p7_burst``) and 1,800 s (the others), and the same rule applies, so a
+task that reaches its limit fails. The script rejects an unknown
+``FORMAL_SET``. The P7 tasks are in the deep set, because ``deep_p7`` needs
+far longer than a CI task may take and its reach task only makes sense beside
+it.
 
 A reach task asserts the negation of a witness and passes only when the solver
 finds a trace that breaks it. It shows that the bounded task beside it reaches
@@ -93,11 +96,11 @@ Properties
      - bounded, depth 85, after at most 12 failing cycles
      - ``a_p6_delivery``
    * - P7. Once the channel is quiet, after a failing period of any length, the
-       oldest flit owed to each end is delivered within 80 cycles, or an end is
-       fatal.
+       oldest flit owed to each end is delivered within 80 cycles (100 with the
+       shorter timeouts of the P7 tasks), or an end is fatal.
      - deep
-     - not proven (``deep_bmc`` at depth 60 is short of the bound, and
-       ``deep_early`` did not finish)
+     - not proven (``deep_p7`` at depth 212 did not finish, see Deadlock
+       freedom)
      - none
 
 P1 checks a tag that each accepted flit carries in byte 4, so a lost,
@@ -146,6 +149,50 @@ The quiet tasks run ``abc scorr; dc2; bmc3 -c``. ABC first merges the
 registers that are equivalent in every reachable state, which leaves 734 of the
 4,685 register bits, and then unrolls with the CaDiCaL solver.
 
+Other engines and one smaller harness were tried for ``quiet_bmc`` on this
+state, and none was faster, so the task is unchanged. Each ran on one core
+beside two other proofs and the layout runs, so the times below compare only
+roughly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Time to step 64 (s)
+     - Outcome
+   * - ``abc scorr; dc2; bmc3 -c``
+     - 30
+     - all 85 steps in 336 s
+   * - ``scorr -F 4`` in place of ``scorr``
+     - 22
+     - all 85 steps in 368 s, 698 register bits left
+   * - ``scorr -F 2`` in place of ``scorr``
+     - 39
+     - stopped at step 67
+   * - ``bmc3`` with its own solver
+     - 81
+     - stopped at step 76 after 456 s
+   * - ``bmc3 -g`` (Glucose)
+     - 40
+     - stopped at step 75
+   * - ``bmc3 -s`` (Satoko)
+     - 73
+     - stopped at step 65
+   * - ``orpos`` before ``bmc3 -c``, one output for all assertions
+     - 89
+     - stopped at step 66
+   * - ``smtbmc yices``
+     - over 69
+     - stopped at step 45 after 69 s
+   * - ``btor btormc``
+     - over 80
+     - stopped at step 39 after 80 s
+
+The smaller harness kept eight acceptance stamps in place of sixteen, with an
+assertion that no more than seven flits are owed, which left 671 register bits
+and 3,840 gates in place of 734 and 4,223. Run beside the unchanged task, it
+took 412 s (349 s of processor time) against 407 s (341 s).
+
 The longest wait found is 44 cycles, so the bound of 48 has a margin of 4
 cycles. These runs used an earlier form of the task, with a tag in each payload
 and without the sequence check, which does not change what the ends do, and
@@ -159,6 +206,9 @@ the quiet period, reaches B's ``m_rx`` 44 cycles after it was accepted. A
 run with a bound of 44 passed every step up to 78 and was then stopped, so no
 wait longer than 44 cycles ends within that depth.
 
+Deadlock freedom
+~~~~~~~~~~~~~~~~
+
 P7 states deadlock freedom as a response that holds however long the channel
 failed. In the deep harness the channel can drop or corrupt any flit in either
 direction, the PHY can stall either end and ``phy_retrain_done`` can come late,
@@ -171,34 +221,133 @@ pair harness, and the P1 checks of the pair harness run at both ends.
 For each direction a counter holds the number of quiet cycles for which the
 oldest flit owed has waited. It starts at the latest of the first quiet cycle,
 the flit's acceptance and the delivery of the flit ahead of it, and it clears
-when the flit is delivered. P7 asserts that the counter stays below 80 while
-neither end is fatal. P1 checks every delivery for its number and tag, so the
-count of deliveries names the oldest flit owed.
+when the flit is delivered. P7 asserts that the counter stays below the
+response bound while neither end is fatal. P1 checks every delivery for its
+number and tag, so the count of deliveries names the oldest flit owed.
 
-The bound of 80 was set by counting cycles. The longest recovery that a quiet
-channel can still have to finish starts with the fourth request of a retry lost
-just before the channel turns quiet. The end waits
-``RETRY_TIMEOUT`` (16 cycles), retrains, and exchanges three init flits with
-its peer, which then sends a retry acknowledge and the replayed flit. That
-takes about 61 cycles, plus up to four at each flit boundary.
+The response bound is set by counting cycles. With the pair harness's
+``RETRY_TIMEOUT`` of 16, a request sent on a quiet channel is answered before
+it times out, and the longest recovery that a quiet channel can still have to
+finish starts with the fourth request of a retry lost just before the channel
+turns quiet. The end waits ``RETRY_TIMEOUT``, retrains, and exchanges three
+init flits with its peer, which then sends a retry acknowledge and the
+replayed flit. That takes about 61 cycles, plus up to four at each flit
+boundary, and the bound was set to 80.
+
+With the timeouts of the pair harness, the shortest failing period that
+reaches a retrain and its init exchange, followed by the bound of 80 cycles,
+needs a depth of about 200, far beyond what the solver reaches. The P7 tasks
+therefore program the shortest settings with which the harness's channel still
+recovers, which shortens the time the property needs without changing what it
+says.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - P7 tasks
+     - Reason
+   * - ``RETRY_TIMEOUT``
+     - 8
+     - The specification forbids only 0. With 7 or less, one lost flit on an
+       otherwise quiet channel can end in a retrain, because the repeated
+       requests of both ends keep rewinding each other (``deep_p7_single``
+       fails at steps 74, 75 and 76 with 5, 6 and 7). With 8 it passes at
+       depth 100.
+   * - ``INIT_TIMEOUT``
+     - 28
+     - The specification forbids only 0. A non-fresh exchange on the quiet
+       channel took 21 and 25 cycles in the traces found. With 24 the
+       exchange after a retrain can time out and the end retrains again
+       (``deep_p7_burst`` without P7 and with its faults from step 40 fails
+       at step 121). With 28 the same check passes at depth 150.
+   * - ``HOLDOFF_RESET``
+     - 16
+     - The specification asks for at least the two one-way channel delays plus
+       16 cycles, and the harness's channel has no delay. PHY stalls lengthen
+       the delay in the failing period, but the only reset is the first cycle,
+       when the channels are empty.
+   * - Response bound
+     - 100
+     - Three timeouts in the quiet period, see below
+
+The P7 tasks also answer a retrain request no earlier than the second cycle of
+the request (parameter ``RETRAIN_WAIT``), because an answer in the first cycle
+is lost (see below).
+
+A ``RETRY_TIMEOUT`` of 8 is shorter than the round trip of a request and its
+replayed flit (about 19 cycles), so a request sent in the quiet period can time
+out as well, above all when both ends retry at once and their requests keep
+rewinding each other. ``deep_p7_burst`` with the bound of 72 that the count
+above gives for a timeout of 8 fails at step 127. In its trace the channel
+turns quiet at step 54 after B's second request was lost, both ends then retry,
+B's third and fourth requests time out on the quiet channel, B retrains at step
+84, and A's oldest flit is still owed 72 quiet cycles after step 54. The bound
+of the P7 tasks therefore allows three requests to time out in the quiet
+period, each with its flit of 4 cycles, ahead of the 64 cycles of the count:
+3 × (8 + 4) + 64 = 100.
+
+With the hold-off of 16 cycles the ends become active at step 30. In a trace
+of ``deep_p7_burst`` with its faults from step 40, end B sends its first retry
+request 6 cycles later, asks again every 12 cycles and raises
+``phy_retrain_req`` 52 cycles after the faults started. The non-fresh exchange
+that follows takes about 25 cycles. A failing period that starts at activation
+therefore reaches a retrain at step 82 and its exchange ends by about step 112.
+A depth of 212 holds that, followed by the whole bound of 100 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - What it shows
+   * - ``deep_p7``
+     - bounded, depth 212
+     - P7 and P1 at both ends with the settings above, faults of every kind
+       from reset
+   * - ``deep_p7_reach``
+     - reach, depth 140
+     - An end retrains, and a flit that has been owed in the quiet period
+       since before the retrain ended is delivered once both ends are active
+       again, so the response window of ``deep_p7`` can hold a retrain. It
+       uses the faults of ``deep_p7_burst`` from step 32, so every trace that
+       it finds is also a trace of ``deep_p7``.
+   * - ``deep_p7_single``
+     - bounded, depth 100
+     - One lost or corrupted flit, with no stall, costs no retrain and no
+       fatal error
+   * - ``deep_p7_burst``
+     - bounded, depth 184
+     - From step 32 every flit from A to B is corrupted and every flit from B
+       to A dropped, until an end asks for a retrain or the solver turns the
+       channel quiet. No end retrains twice or turns fatal, and P7 holds with
+       the bound of 100. Every trace of this task is also a trace of
+       ``deep_p7``.
+   * - ``deep_p7_answer``
+     - bounded, depth 100
+     - The burst of ``deep_p7_burst`` with a PHY that answers a retrain
+       request in its first cycle. An end in the retrain state holds
+       ``phy_retrain_req`` high.
+
+``deep_p7_single``, ``deep_p7_burst`` and ``deep_p7_answer`` send zero
+payloads and leave out P1. Each checks only the assertions named here, and the
+first two also check that no injection is requested.
+
+``deep_p7_answer`` fails. End B raises ``phy_retrain_req`` at step 92 while
+its link is still active, and the PHY pulses ``phy_retrain_done`` in the same
+cycle. From step 93 B is in the retrain state with ``phy_retrain_req`` low, so
+no further answer can come, and it stays there (a longer run followed it to
+step 135). The task reports the failure at step 94. The specification does
+not say how soon ``phy_retrain_done`` may follow the request. The end should
+either take the answer in that cycle or the specification should forbid it. The quiet and
+deep harnesses other than the P7 tasks still answer in the first cycle, but
+none of their tasks is deep enough to reach a retrain in a quiet cycle.
 
 ``deep_bmc`` checks P1 at both ends and P7 on every trace of 60 cycles from
-reset. No wait can reach 80 cycles within that depth, so the task is a bounded
-proof of P1 alone. It extends the 36 cycles of ``pair_bmc`` to 60, with both
-packers and faults in every cycle, under the CRC, ECC and SRAM models of the
-quiet harness. The solver time grows quickly with depth. A run to depth 150
-had passed step 57 after 863 s, with each further step taking about 160 s and
-growing.
-
-``deep_early`` (task ``early`` of ``tlr_fv_deep.sby``) is the only task deep
-enough to reach the P7 bound. It turns the channel quiet by cycle 24 at the
-latest (parameter ``FAULT_CYCLES``), so faults can hit the first init exchange
-and the first flits after it, and both packers offer. At depth 104 every wait that starts by cycle 24 would be followed for
-its whole 80 cycles. The task did not finish. A run with ``sby -f`` and one job
-was stopped after 2,241 s, when every step up to 95 had passed and each further
-step took more than three minutes. Within that run, waits that start by cycle
-15 were followed for their whole 80 cycles and none reached the bound. The
-task is in no task set.
+reset, with the timeouts of the pair harness and no hold-off. No wait can
+reach 80 cycles within that depth, so the task is a bounded proof of P1 alone.
+It extends the 36 cycles of ``pair_bmc`` to 60, with both packers and faults in
+every cycle, under the CRC, ECC and SRAM models of the quiet harness.
 
 With ``WINDOW = 4`` and no faults, B's first delivery comes at step 31 and
 later ones about every 4.5 cycles. The earliest delivery after the 4-bit
@@ -216,8 +365,8 @@ set number of flits, so every trace that they find is also a trace of
   cycles later, A's replay and B's delivery of the flit at step 129. The task
   reports the witness at step 130.
 
-The task ``pdr`` of ``tlr_fv_deep.sby`` is the second attempt at an unbounded
-proof of P7 (see Results). It is not part of any task set.
+The tasks ``early`` and ``pdr`` of ``tlr_fv_deep.sby`` are earlier attempts
+at P7 (see Results). They are not part of any task set.
 
 Environment and abstractions
 ----------------------------
@@ -242,6 +391,15 @@ These are the assumptions and abstractions under which the proofs hold.
 - The APB port is idle in the end harness. In the pair harness it programs
   ``RETRY_TIMEOUT`` to 16 and ``INIT_TIMEOUT`` to 48 after reset and is then
   idle, so there is no link reset or injection.
+- Every harness that holds ``tlr_top`` sets its parameter ``HOLDOFF_RESET``,
+  the reset value of ``INIT_HOLDOFF`` and the length of the hold-off that a
+  reset by ``rst_n`` starts. The end, pair, quiet and marked-flit harnesses and
+  the deep tasks other than the P7 tasks set it to 0, which turns the hold-off
+  off as software may, so these proofs are the same as before a reset started
+  a hold-off. The P7 tasks set it to 16, the smallest value that the
+  specification allows for the harness's channel, so the hold-off after reset
+  runs in every one of their traces. The default of 256 would keep the link
+  down beyond the depth of every bounded task.
 - The pair is reset once at the start. The link stays up, ``phy_retrain_done``
   comes only while the end requests a retrain, the PHY can stall either end in
   any cycle, and the channel has no delay.
@@ -274,16 +432,21 @@ These are the assumptions and abstractions under which the proofs hold.
   acceptance count in byte 4, as in the pair harness. The reach tasks allow
   faults only after B has delivered 16 flits (``deep_retry``) or never
   (``deep_wrap``).
+- The P7 tasks program ``RETRY_TIMEOUT`` to 8 and ``INIT_TIMEOUT`` to 28 and
+  set a hold-off of 16 cycles after reset. Their PHY answers a retrain request
+  no earlier than its second cycle, in the quiet period in that cycle.
 
 Results
 -------
 
-The table below is the ``make formal`` step of one run of ``.ci/run`` on this
-repository under ``taskset -c 5,6,7``, so that ``nproc`` reported three cores
-and the script ran three tasks at a time. It took 545 s in all. Layout runs shared
-the machine's other cores, so the times are longer than on an idle machine
-and vary from run to run. Each ``.sby`` file holds the time limit of its
-tasks: 900 s, and 600 s for ``mark_prove``.
+The table below is one run of ``make formal FORMAL_JOBS=3`` on this state,
+which took 619 s in all. Three layout runs shared the machine at a load
+average of about 19 on its 8 cores, so processor time is about half of wall
+time, and the times are longer than on an idle machine and vary from run to
+run. Every task gave the same result as on the RTL before the replay FIFO
+refused a push when full and before a reset by ``rst_n`` started a hold-off.
+Each ``.sby`` file holds the time limit of its tasks: 900 s, and 600 s for
+``mark_prove``.
 
 .. list-table::
    :header-rows: 1
@@ -298,85 +461,85 @@ tasks: 900 s, and 600 s for ``mark_prove``.
      - reach
      - 128
      - REACHED
-     - 358
-     - 353
+     - 551
+     - 309
    * - ``quiet_bmc``
      - bounded
      - 85
      - PASS
-     - 489
-     - 472
+     - 604
+     - 325
    * - ``quiet_reach``
      - reach
      - 85
      - REACHED
-     - 22
-     - 21
+     - 14
+     - 13
    * - ``rbuf_prove``
      - induction
      - unbounded
      - PASS
-     - 2
-     - 2
+     - 3
+     - 1
    * - ``end_window``
      - induction
      - unbounded
      - PASS
-     - 154
-     - 154
+     - 36
+     - 32
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 56
-     - 58
+     - 49
+     - 41
    * - ``end_reach``
      - reach
      - 40
      - REACHED
-     - 41
-     - 42
+     - 25
+     - 22
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 46
-     - 47
+     - 37
+     - 29
    * - ``rx_reach``
      - reach
      - 24
      - REACHED
      - 6
-     - 6
+     - 3
    * - ``pair_bmc``
      - bounded
      - 36
      - PASS
-     - 115
-     - 118
+     - 135
+     - 67
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 102
-     - 104
+     - 169
+     - 78
    * - ``pair_recovery``
      - reach
      - 40
      - REACHED
-     - 96
-     - 101
+     - 145
+     - 67
    * - ``mark_prove``
      - induction
      - unbounded
      - PASS
-     - 66
-     - 67
+     - 65
+     - 29
 
-The deep tasks below were measured with ``make formal-deep FORMAL_JOBS=1`` on
-this state, which took 1,443 s in all. Other work shared the 8-core machine at
-a load average of about 13, including another SymbiYosys run beside it, so
-processor time is given beside wall time and the times vary from run to run.
+The deep tasks were run on this state one at a time with ``sby -f``, as
+``make formal-deep`` runs them, each on one core beside the layout runs and up
+to two other SymbiYosys runs, so the times vary from run to run.
+``make formal-deep`` itself was not run, because ``deep_p7`` cannot finish.
 
 .. list-table::
    :header-rows: 1
@@ -387,27 +550,65 @@ processor time is given beside wall time and the times vary from run to run.
      - Result
      - Wall time, 1 job (s)
      - Processor time (s)
+   * - ``deep_p7``
+     - bounded
+     - 212
+     - stopped, every step up to 72 passed
+     - 2,002
+     - 1,677
    * - ``deep_bmc``
      - bounded
      - 60
      - PASS
-     - 1,103
-     - 1,041
+     - 882
+     - 777
+   * - ``deep_p7_burst``
+     - bounded
+     - 184
+     - PASS
+     - 2,434
+     - 2,197
+   * - ``deep_p7_reach``
+     - reach
+     - 140
+     - REACHED (step 123)
+     - 115
+     - 99
    * - ``deep_retry``
      - reach
      - 134
      - REACHED (step 130)
-     - 249
-     - 246
+     - 228
+     - 205
+   * - ``deep_p7_single``
+     - bounded
+     - 100
+     - PASS
+     - 65
+     - 59
+   * - ``deep_p7_answer``
+     - bounded
+     - 100
+     - FAIL (step 94)
+     - 30
+     - 27
    * - ``deep_wrap``
      - reach
      - 116
      - REACHED (step 112)
-     - 91
-     - 90
+     - 67
+     - 59
 
-The two unbounded attempts at P7 were run by hand with ``sby -f`` on
-``tlr_fv_deep.sby``, one job each, beside other runs.
+In the trace of ``deep_p7_reach`` the solver turns the channel quiet at step
+70, after end B's fourth retry request was lost. B's timeout runs out in the
+quiet period, and B retrains at step 84. B is active again at step 107 and A
+at step 114, and A delivers at step 122 the flit from B that it has owed since
+step 70, 52 quiet cycles later. The task reports the witness at step 123.
+
+The attempts at P7 are listed below. The first three were run on earlier
+states with the pair harness's timeouts and no hold-off, the last two on this
+state with the settings of the P7 tasks. All were run with ``sby -f`` or
+``yosys-abc`` by hand, one job each, beside other runs.
 
 .. list-table::
    :header-rows: 1
@@ -430,6 +631,26 @@ The two unbounded attempts at P7 were run by hand with ``sby -f`` on
      - Stopped after 34 minutes. The 13 model and injection assertions were
        proved. Both P7 assertions were undecided, stuck at frames 36 and 37
        for the last 26 minutes.
+   * - 3
+     - P1 and P7, channel quiet by cycle 24 (task ``early``, depth 104)
+     - ``abc scorr; dc2; bmc3 -c``
+     - Stopped after 2,241 s with every step up to 95 passed, each further
+       step taking more than three minutes. Waits that start by cycle 15 were
+       followed for their whole 80 cycles.
+   * - 4
+     - ``deep_p7``
+     - ``abc scorr; dc2; bmc3 -c``
+     - Two runs. With a bound of 72, every step up to 71 passed in 1,552 s
+       of processor time, and the run was stopped when ``deep_p7_burst``
+       showed that bound too small. With the bound of 100, every step up to
+       72 passed, and the run was stopped after 2,002 s, each further step
+       taking more than four minutes. A retrain needs 82 steps.
+   * - 5
+     - The assertions of ``deep_p7``, each output on its own
+     - ``yosys-abc``: ``scorr; dc2; int -k``, interpolation
+     - Stopped after about 15 minutes. ABC merged the model to 1,127 register
+       bits, and the first of the 19 outputs was still in its seventh
+       interpolation step, on one SAT query for the last 14 minutes.
 
 P1 by induction
 ~~~~~~~~~~~~~~~
@@ -559,11 +780,23 @@ and ``deep_bmc`` carries it to 60 cycles with both packers offering. The
 witness traces of ``mark_reach``, ``deep_wrap`` and ``deep_retry`` show
 deliveries after a wrap and a retry across one.
 
-P7 is not proven. Both attempts with ``abc pdr`` ended undecided (see
-Results), ``deep_bmc`` cannot reach the bound of 80 cycles, and ``deep_early``
-was stopped at step 95. The cases listed above for P6 therefore stay open. The
-bound of 80 has been checked only for waits that start by cycle 15, with faults
-in the first cycles, and its margin is unknown.
+P7 is not proven. ``deep_p7`` needs a depth of 212 for a failing period that
+reaches a retrain and its init exchange followed by the whole bound, and it
+was stopped after 2,002 s with every step up to 72 passed, before any failing
+period can reach a retrain (step 82). Interpolation did not finish either
+(attempt 5), and the earlier runs of ``abc pdr`` ended undecided. What
+supports the bound of 100 cycles with the settings of the P7 tasks is the
+cycle count, ``deep_p7_burst``, which passes at depth 184 for one pattern of
+faults (a burst from step 32 up to the first retrain), and the reach trace of
+``deep_p7_reach``, whose flit waited 52 quiet cycles across a retrain. The
+bound of 80 with the pair harness's timeouts has been checked only for waits
+that start by cycle 15 (attempt 3). Other timeout settings and a channel with
+delay are not covered.
+
+With a PHY that answers a retrain request in the first cycle of the request,
+P7 does not hold, because the end then stays in the retrain state
+(``deep_p7_answer``). The P7 tasks leave that case out until the RTL or the
+specification settles it.
 
 Induction with ``abc pdr`` did not converge for the pair in a run of about 20
 minutes, nor for P2 and P5 in runs of about 10 minutes, which is why those
