@@ -51,7 +51,8 @@ time limits of 4,200 s (``deep_p7``), 3,600 s (``deep_bmc`` and
 task that reaches its limit fails. The script rejects an unknown
 ``FORMAL_SET``. The P7 tasks are in the deep set, because ``deep_p7`` needs
 far longer than a CI task may take and its reach task only makes sense beside
-it.
+it. The exception is ``deep_p7_answer``, which takes under a minute and runs in
+CI, because it guards the repair of the hang that it found.
 
 A reach task asserts the negation of a witness and passes only when the solver
 finds a trace that breaks it. It shows that the bounded task beside it reaches
@@ -326,22 +327,25 @@ A depth of 212 holds that, followed by the whole bound of 100 cycles.
    * - ``deep_p7_answer``
      - bounded, depth 100
      - The burst of ``deep_p7_burst`` with a PHY that answers a retrain
-       request in its first cycle. An end in the retrain state holds
-       ``phy_retrain_req`` high.
+       request in its first cycle. No end stays in the retrain state for a
+       second cycle after its ``phy_retrain_req`` has fallen.
 
 ``deep_p7_single``, ``deep_p7_burst`` and ``deep_p7_answer`` send zero
 payloads and leave out P1. Each checks only the assertions named here, and the
 first two also check that no injection is requested.
 
-``deep_p7_answer`` fails. End B raises ``phy_retrain_req`` at step 92 while
-its link is still active, and the PHY pulses ``phy_retrain_done`` in the same
-cycle. From step 93 B is in the retrain state with ``phy_retrain_req`` low, so
-no further answer can come, and it stays there (a longer run followed it to
-step 135). The task reports the failure at step 94. The specification does
-not say how soon ``phy_retrain_done`` may follow the request. The end should
-either take the answer in that cycle or the specification should forbid it. The quiet and
-deep harnesses other than the P7 tasks still answer in the first cycle, but
-none of their tasks is deep enough to reach a retrain in a quiet cycle.
+``deep_p7_answer`` found a hang in the RTL before the repair described in the
+specification (see Link state). End B raised ``phy_retrain_req`` at step 92
+while its link was still active, and the PHY pulsed ``phy_retrain_done`` in
+the same cycle. From step 93 B was in the retrain state with
+``phy_retrain_req`` low, so no further answer could come, and it stayed there
+(a longer run followed it to step 135). The end now leaves the retrain state
+once the request has fallen, and the task passes. It runs ``abc bmc3`` without
+the register merging of the other deep tasks, because after the repair ABC's
+``scorr`` reduces the whole task to a constant and ``bmc3`` then stops with an
+error on a network without registers. The quiet and deep harnesses other than
+the P7 tasks still answer in the first cycle, but none of their tasks is deep
+enough to reach a retrain in a quiet cycle.
 
 ``deep_bmc`` checks P1 at both ends and P7 on every trace of 60 cycles from
 reset, with the timeouts of the pair harness and no hold-off. No wait can
@@ -445,6 +449,10 @@ average of about 19 on its 8 cores, so processor time is about half of wall
 time, and the times are longer than on an idle machine and vary from run to
 run. Every task gave the same result as on the RTL before the replay FIFO
 refused a push when full and before a reset by ``rst_n`` started a hold-off.
+The table is from the RTL before the end learned to leave the retrain state
+when the PHY answers a request in its first cycle, and does not include
+``deep_p7_answer``, which joined the CI set afterwards (14 s, PASS at depth
+100).
 Each ``.sby`` file holds the time limit of its tasks: 900 s, and 600 s for
 ``mark_prove``.
 
@@ -589,9 +597,9 @@ to two other SymbiYosys runs, so the times vary from run to run.
    * - ``deep_p7_answer``
      - bounded
      - 100
-     - FAIL (step 94)
-     - 30
-     - 27
+     - FAIL (step 94) before the repair, PASS after it
+     - 30, 14
+     - 27, 7
    * - ``deep_wrap``
      - reach
      - 116
@@ -793,10 +801,9 @@ bound of 80 with the pair harness's timeouts has been checked only for waits
 that start by cycle 15 (attempt 3). Other timeout settings and a channel with
 delay are not covered.
 
-With a PHY that answers a retrain request in the first cycle of the request,
-P7 does not hold, because the end then stays in the retrain state
-(``deep_p7_answer``). The P7 tasks leave that case out until the RTL or the
-specification settles it.
+The P7 tasks other than ``deep_p7_answer`` answer a retrain request no
+earlier than its second cycle (``RETRAIN_WAIT``). They were run before the
+end learned to take an answer in the first cycle, and were not run again.
 
 Induction with ``abc pdr`` did not converge for the pair in a run of about 20
 minutes, nor for P2 and P5 in runs of about 10 minutes, which is why those

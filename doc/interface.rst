@@ -391,7 +391,10 @@ Link states
      - Nothing is accepted, sent or delivered until a link reset.
 
 The link enters init when ``phy_link_up`` is high in the down state, and after
-``phy_retrain_done``. Buffered flits and all pointers are kept through down,
+``phy_retrain_done``. The PHY may pulse ``phy_retrain_done`` in any cycle in
+which ``phy_retrain_req`` is high, including its first. An answer in the first
+cycle comes before the link has entered retrain, so the link then stays in
+retrain for one cycle, until it sees the request low. Buffered flits and all pointers are kept through down,
 retrain and init. If ``phy_link_up`` falls while a new flit from ``s_tx`` is
 partway accepted, the block still accepts its remaining beats and stores them,
 so the flit is sent whole (as a replay) after the next init exchange.

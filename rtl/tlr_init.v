@@ -138,7 +138,9 @@ module tlr_init #(
         end
 
         LINK_RETRAIN: begin
-          if (phy_retrain_done) begin
+          // Also leave once the request has fallen, because a PHY that answers
+          // in the request's first cycle pulses done before this state begins.
+          if (phy_retrain_done || !phy_retrain_req) begin
             state_next = LINK_INIT;
             phase_next = 1'b0;
             phase1_sent_next = 1'b0;

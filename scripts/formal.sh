@@ -30,6 +30,7 @@ case "$set_name" in
       "pair_reach   tlr_fv_pair.sby  reach      P1 deliveries at both ends"
       "pair_recovery tlr_fv_pair.sby reach      P1 delivery after a retry that succeeded"
       "mark_prove   tlr_fv_mark.sby  induction  P1 exactly once and in order, with no depth bound"
+      "deep_p7_answer tlr_fv_deep.sby bounded   P7 link leaves retrain when the PHY answers a request at once"
     )
     ;;
   deep)
@@ -40,7 +41,6 @@ case "$set_name" in
       "deep_p7_reach tlr_fv_deep.sby reach      P7 flit waits and is delivered in the quiet period after a retrain"
       "deep_retry   tlr_fv_deep.sby  reach      P1 request after the numbers wrap, replayed and delivered"
       "deep_p7_single tlr_fv_deep.sby bounded   P7 settings, one lost flit costs no retrain"
-      "deep_p7_answer tlr_fv_deep.sby bounded   P7 retrain request held in retrain, with the PHY answering at once"
       "deep_wrap    tlr_fv_deep.sby  reach      P1 delivery after the numbers wrap"
     )
     ;;

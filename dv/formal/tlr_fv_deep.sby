@@ -55,7 +55,7 @@ p7: abc scorr; dc2; bmc3 -c
 p7_reach: abc scorr; dc2; bmc3 -c
 p7_single: abc scorr; dc2; bmc3 -c
 p7_burst: abc scorr; dc2; bmc3 -c
-p7_answer: abc scorr; dc2; bmc3 -c
+p7_answer: abc bmc3 -c
 
 [script]
 bmc: read_slang -I rtl --top tlr_fv_deep dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_deep.sv

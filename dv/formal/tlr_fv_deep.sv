@@ -205,11 +205,16 @@ module tlr_fv_deep #(
   wire start_b = u_ends.phy_tx_valid_b && ready_b && u_ends.phy_tx_sof_b;
   assign fault_hit = failing && (start_a && (drop_ab || corrupt_ab) || start_b && (drop_ba || corrupt_ba));
 
-  // Hold the retrain request for as long as the link is in retrain
+  // Leave retrain within a cycle of the request's fall
+  reg stale_retrain_a_reg;
+  reg stale_retrain_b_reg;
+
   always @(posedge clk) begin
+    stale_retrain_a_reg <= rst_n && state_a == LINK_RETRAIN && !retrain_req_a;
+    stale_retrain_b_reg <= rst_n && state_b == LINK_RETRAIN && !retrain_req_b;
     if (rst_n) begin
-      p7_retrain_held_a : assert (state_a != LINK_RETRAIN || retrain_req_a);
-      p7_retrain_held_b : assert (state_b != LINK_RETRAIN || retrain_req_b);
+      p7_retrain_held_a : assert (!(stale_retrain_a_reg && state_a == LINK_RETRAIN));
+      p7_retrain_held_b : assert (!(stale_retrain_b_reg && state_b == LINK_RETRAIN));
     end
   end
 
