@@ -245,16 +245,28 @@ two of them. Without the margin, a segment with little synthesized delay got
 little of its path's slack. ``tlr_lrsm`` then missed setup at WC by 1.2 ps
 from ``rx_bad`` to ``lrsm_req``, whose budget was 33.3 ps above its
 synthesized delay of 132.5 ps. The margin cannot be raised much further,
-because the tightest path has four segments and 211.5 ps of flat slack after
-its wire allowances, and 60 ps makes ``make budget`` fail.
+because the tightest path has four segments and 303.1 ps of flat slack after
+its wire allowances.
 
-On the RTL of this state, ``make budget`` gives every unit-to-unit net at
-least 211.5 ps of flat slack after its wire allowances, and 11.5 ps after the
-margins as well. Every unit segment gets at least 52.1 ps more than its
-synthesized delay (``tlr_rrsm`` from ``rx_retry_req`` to ``rewind_pending``).
-The tightest nets lie on the path from the reset input through
-``rx_retry_req``, ``rewind_pending`` and ``replay_pop`` into the replay
-buffer, which crosses ``tlr_rx``, ``tlr_rrsm``, ``tlr_tx`` and ``tlr_rbuf``.
+The table of this state was derived by ``make budget`` from the RTL in which
+the replay FIFO's pop no longer reaches the write enables of its entries. It
+gives every unit-to-unit net at least 303.1 ps of flat slack after its wire
+allowances, and 103.1 ps after the margins as well. Every unit segment gets at
+least 67.0 ps more than its synthesized delay (``tlr_rx`` from ``rst_n`` to
+``rx_retry_req``). The tightest nets lie on the path from the reset input
+through ``rx_retry_req``, ``rewind_pending`` and ``replay_pop`` into the
+replay buffer, which crosses ``tlr_rx``, ``tlr_rrsm``, ``tlr_tx`` and
+``tlr_rbuf``.
+
+The RTL changed once more after that, in ``tlr_init``, which now leaves the
+retrain state when the request has fallen. ``make budget`` on the final RTL
+gives a table that differs from the committed one by up to about 100 ps on
+ports in every unit, because the synthesis of the whole top varies from run to
+run, and it was not committed, so the unit layouts stay on one table. The
+segment delays of that synthesis were checked against the committed table by
+hand, with the functions of ``scripts/budget.py``. Every segment still has at
+least 67.7 ps over its synthesized delay, more than the 50 ps margin, and the
+table's points did not move, so its paths still add up to at most one period.
 
 The wire allowance of 60 ps comes from an estimate. The synthesized top is
 about 16,400 um\ :sup:`2` with its macros, so its core is about 200 um across
@@ -296,14 +308,16 @@ the flow's buffers and without fillers. Area includes the macros, and
 utilization is taken over the core. Slacks are in picoseconds, from the routed
 layout with its extracted parasitics. The run time adds up the flow's steps
 and the peak memory is that of the largest step, on a shared 8-core machine.
-The last column gives the port budget that a run was timed against. Every unit
-row is timed against ``syn/unit_budget.tcl`` of this state with the 15 ps hold
-margin. The four small units were laid out on it. ``tlr_rx`` and ``tlr_tx``
-were laid out on the table derived before the segment margin was added and
-then timed again, by the corner script of ``make pnr``, against the table of
-this state. ``tlr_tx`` was laid out on the RTL before its output stage learned
-to report a poisoned flit only once its last beat has left, which adds one
-register and one gate to the unit.
+Every unit was laid out on the RTL of this state and on the committed
+``syn/unit_budget.tcl``, with the 15 ps hold margin, and every row was timed
+by the corner script of this state, which records the constraints it applied.
+``tlr_rx``, ``tlr_rbuf`` and ``tlr_tx`` were laid out at the same time with
+four, three and two threads. The detailed routing of ``tlr_rx`` was held back
+until that of ``tlr_rbuf`` had finished, because the two together need more
+memory than the machine has, and was then run again from global routing with
+seven threads. Its run time counts only the second attempt. ``tlr_init`` was
+laid out again, with two threads, after its retrain repair. The other three
+small units ran one at a time with one thread.
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -322,102 +336,104 @@ register and one gate to the unit.
      - Peak (GB)
      - Budget
    * - ``tlr_rx``
-     - 32,280
-     - 4,856
+     - 32,367
+     - 4,862
      - 42%
-     - +50.4
-     - +10.5
-     - +126.9
-     - +14.9
+     - +43.1
+     - +8.3
+     - +120.5
+     - +10.1
      - 0
      - 0
-     - 123
-     - 11.5
+     - 103
+     - 12.3
      - Per port
    * - ``tlr_rbuf``
-     - 22,166 and 4 macros
-     - 9,123
+     - 21,821 and 4 macros
+     - 9,066
      - 36%
-     - -73.9
-     - +31.3
-     - +119.6
-     - +5.7
+     - +23.3
+     - +49.6
+     - +115.3
+     - +10.3
      - 0
      - 0
-     - 151
-     - 10.4
+     - 127
+     - 11.0
      - Per port
    * - ``tlr_tx``
-     - 15,561
-     - 2,296
+     - 15,373
+     - 2,299
      - 43%
-     - +39.6
-     - +25.1
-     - +156.5
-     - +15.5
+     - +10.4
+     - +34.5
+     - +127.4
+     - +23.9
      - 0
      - 0
-     - 113
+     - 135
      - 5.8
      - Per port
    * - ``tlr_csr``
-     - 2,904
+     - 2,905
      - 368
      - 42%
-     - +89.0
-     - +60.1
-     - +157.4
-     - +41.5
+     - +79.3
+     - +61.6
+     - +147.3
+     - +41.3
      - 0
      - 0
-     - 22
-     - 3.3
+     - 96
+     - 2.4
      - Per port
    * - ``tlr_lrsm``
      - 351
-     - 40
+     - 39
      - 49%
-     - +7.0
-     - +31.1
-     - +105.3
-     - +26.6
+     - +32.8
+     - +31.6
+     - +133.6
+     - +26.5
      - 0
      - 0
-     - 4
-     - 1.0
+     - 11
+     - 0.9
      - Per port
    * - ``tlr_rrsm``
      - 696
      - 76
      - 44%
-     - +42.5
-     - +44.3
-     - +130.3
-     - +31.7
+     - +23.1
+     - +43.4
+     - +110.6
+     - +31.6
      - 0
      - 0
-     - 5
-     - 1.1
+     - 34
+     - 0.9
      - Per port
    * - ``tlr_init``
-     - 613
-     - 69
-     - 46%
-     - +53.2
-     - +47.2
-     - +245.1
-     - +33.3
+     - 629
+     - 71
+     - 44%
+     - +136.6
+     - +42.1
+     - +231.9
+     - +30.4
      - 0
      - 0
      - 5
-     - 1.1
+     - 1.2
      - Per port
 
 Flat top
 ~~~~~~~~
 
-The flat ``tlr_top`` of this state was taken to global routing by ``make
-pnr-top`` with two threads, in 49 minutes with a peak of 2.1 GB. It has 71,906
+The flat ``tlr_top`` was taken to global routing by ``make pnr-top`` with two
+threads, in 49 minutes with a peak of 2.1 GB, on the RTL of this state before
+``tlr_init`` learned to leave the retrain state when the request has fallen
+(one term of its state logic). It was not run again after that change. It has 71,906
 standard cells and the four macros, 16,840 um\ :sup:`2` and 41% utilization.
 Of its 71,910 instances, 63,332 carry a unit in their name, the four macros
 among them and the buffers that the flow put on a unit's own nets. The other
@@ -577,46 +593,24 @@ run to its end.
 Units
 ~~~~~
 
-Every unit that was laid out is routed with no DRC violation and no unrouted
-net. The four small units were laid out again on the table with the 50 ps
-segment margin, one at a time with two threads each, and all four meet every
-slack target.
+Every unit is routed with no DRC violation and no unrouted net, and meets
+setup and hold at both corners on the committed table, so ``make pnr``
+passes.
 
-``tlr_lrsm`` now has +7.0 ps at WC setup on its port-to-port path from
-``rx_lost`` to ``lrsm_req``, where it missed by 1.2 ps on the table without
-the margin (``rx_bad`` goes through the same gates). The budget of that
-segment grew from 165.8 ps to 186.6 ps, but the layout used most of the extra
-room. The flow repairs timing only up to zero slack, so the path kept small
-port buffers, which take 61.4 ps of its 179.7 ps. ``tlr_init`` has 36.4 ps
-less setup slack at WC than before, on its path from ``tx_sel`` to the
-``timer`` register, because its budget from ``tx_sel`` is 28.5 ps shorter on
-the new table.
+``tlr_rbuf`` now meets WC setup by 23.3 ps, on the path from its ``ack_ptr``
+register to its output port. Its earlier layout missed by 73.9 ps on paths
+from the ``replay_pop`` input into the registers of the replay FIFO, because
+the FIFO let a pop make room for a push into a full FIFO in the same cycle,
+which put ``replay_pop`` on the write enable of every entry, over a thousand
+flops. The replay FIFO is never full when it is pushed, because its read
+credit holds reads back until it has room, so the FIFO now refuses a push when
+full and its pop drives only the read index and the fill count. An assertion
+of ``dv/checkers/tlr_fifo_sva.sv`` checks that no push comes while the FIFO is
+full. No cycle was added, and the replay buffer is the only user of
+``tlr_fifo``.
 
-``tlr_rx`` was laid out with its per-port budget and the hold margin, and
-meets every target. The hold miss of its earlier run (-0.7 ps at WC on
-``s_phy_rx_data`` into ``in_data_reg``) is gone, and the same paths now have
-+10.5 ps, the worst hold slack of the unit. It was laid out on the table
-before the segment margin, where its worst setup path, from the ``rx_seq``
-register to its output port, had +12.3 ps. The table of this state gives that
-port 38 ps more, so the same layout has +50.4 ps there. Its detailed routing
-was stopped once by the machine's memory limit, while the flat top was routing
-beside it, and resumed from global routing. The run time adds up the steps of
-both attempts.
-
-``tlr_tx`` was laid out on its per-port budget of the table before the segment
-margin (+33.8 ps at WC setup and +25.1 ps at WC hold there) and meets every
-target on the table of this state. Its RTL lacks the output-stage poison
-register of this state.
-
-``tlr_rbuf`` misses WC setup by 73.9 ps (TNS -91,177 ps) on its per-port
-budget, on paths from the ``replay_pop`` input into the registers of the
-replay FIFO, and meets every other target. The table of this state gives
-``replay_pop`` an arrival of 1,493.2 ps, which leaves 382 ps for a pop that
-enables over a thousand FIFO flops. The synthesized delay from which the
-budget is derived has no buffer tree for that fan-out, and the 50 ps margin
-does not cover it. On the table before the margin, on which the unit was laid
-out, it missed by 53 ps. In the global-routed flat top of an earlier state the
-whole chain, from the ``rst_n`` input through ``rx_retry_req`` and
-``rewind_pending`` into the FIFO, had +52.6 ps. A repair needs a register on
-the pop inside ``tlr_rbuf``, which delays the start of every replay by a
-cycle, or a budget that counts fan-out. Neither has been tried.
+``tlr_tx`` has the least setup slack of the units, +10.4 ps at WC on its
+port-to-port path from ``rewind_pending`` to ``tx_sel``. ``tlr_rx`` has the
+least hold slack, +8.3 ps at WC on ``s_phy_rx_data`` into ``in_data_reg``,
+above zero but under the 15 ps margin that the flow repairs to, because routed
+parasitics took a few picoseconds after the repair.

@@ -82,8 +82,8 @@ def seconds(text):
     return total
 
 
-def read_steps(log_dir):
-    logs = sorted(p for p in log_dir.glob("*.log") if STEP_LOG.match(p.name))
+def read_steps(log_dir, step_log=STEP_LOG):
+    logs = sorted(p for p in log_dir.glob("*.log") if step_log.match(p.name))
     if not logs:
         raise ReportError(f"no step logs in {log_dir}")
     elapsed = 0.0

@@ -7,6 +7,8 @@ import sys
 import zlib
 from pathlib import Path
 
+from pnr_table import ReportError, metric, print_table, read_metrics, read_steps
+
 ROOT = Path(__file__).resolve().parent.parent
 TOP = "tlr_top"
 CORNERS = ("WC", "BC")
@@ -26,12 +28,7 @@ PINS_LINE = re.compile(r"^crossing_pins (\d+)$")
 PATH_LINE = re.compile(r"^path (\w+) (\w+) (\d+) (\S+) (\S+) (\S+)$")
 CROSSING_LINE = re.compile(r"^crossing (\w+) (\w+) (\d+) (\S+) (\S+) (\S+)$")
 NET_LINE = re.compile(r"^net (\S+) (\S+) (\S+) (\S+)$")
-STEP_LINE = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
-STEP_LOG = re.compile(r"^[1-5]_\d?_?[a-z_]+\.log$")
-
-
-class ReportError(Exception):
-    pass
+GRT_STEP_LOG = re.compile(r"^[1-5]_\d?_?[a-z_]+\.log$")
 
 
 def read_lines(path):
@@ -124,38 +121,6 @@ def rtl_unit_nets(path):
     return sum(1 for bit, driver in drivers.items() if loads.get(bit, set()) - {driver})
 
 
-def read_metrics(path):
-    if not path.is_file():
-        raise ReportError(f"missing {path}")
-    return json.loads(path.read_text())
-
-
-def metric(metrics, key, path):
-    if key not in metrics:
-        raise ReportError(f"no {key} in {path}")
-    return float(metrics[key])
-
-
-def seconds(text):
-    total = 0.0
-    for part in text.split(":"):
-        total = total * 60 + float(part)
-    return total
-
-
-def read_steps(log_dir):
-    logs = sorted(p for p in log_dir.glob("*.log") if STEP_LOG.match(p.name))
-    if not logs:
-        raise ReportError(f"no step logs in {log_dir}")
-    elapsed = 0.0
-    peak_kb = 0
-    for log in logs:
-        for time_text, memory in STEP_LINE.findall(log.read_text(errors="replace")):
-            elapsed += seconds(time_text)
-            peak_kb = max(peak_kb, int(memory))
-    return elapsed, peak_kb
-
-
 def unit_of(pin):
     return pin.split("/", 1)[0]
 
@@ -164,13 +129,6 @@ def crossing_text(crossing, check):
     out_pin, in_pin, delay = crossing
     mark = " (over)" if check in SETUP_CHECKS and delay > ALLOWANCE else ""
     return f"{unit_of(out_pin)} to {unit_of(in_pin)} {delay:.1f}{mark}"
-
-
-def print_table(header, rows):
-    print("| " + " | ".join(header) + " |")
-    print("| " + " | ".join("---" for _ in header) + " |")
-    for row in rows:
-        print("| " + " | ".join(row) + " |")
 
 
 def main():
@@ -189,7 +147,7 @@ def main():
         macros = metric(grt, "globalroute__design__instance__count__macros", grt_path)
         area = metric(grt, "globalroute__design__instance__area", grt_path)
         utilization = metric(grt, "globalroute__design__instance__utilization", grt_path)
-        elapsed, peak_kb = read_steps(log_dir)
+        elapsed, peak_kb = read_steps(log_dir, GRT_STEP_LOG)
         corners = read_corners(report_dir / "7_corners_grt.txt")
         unit_cells, nets, paths = read_crossings(report_dir / "7_crossings_grt.txt")
         rtl_nets = rtl_unit_nets(Path(sys.argv[1]) / f"{TOP}.units.json")
