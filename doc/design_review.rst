@@ -214,8 +214,9 @@ The models in ``model/`` found the faults below beyond those already listed.
 Closure findings
 ----------------
 
-The random soak and the coverage closure tests found two faults in the RTL after
-the block was complete. Neither loses, duplicates or reorders a flit.
+The random soak, the coverage closure tests and the proofs found faults in the
+RTL after the block was complete. None loses, duplicates or reorders a flit,
+and C3 hangs the link.
 
 .. list-table::
    :header-rows: 1
@@ -251,3 +252,23 @@ the block was complete. Neither loses, duplicates or reorders a flit.
      - The request is checked against the window in its verdict cycle, and
        only a request inside the window is acknowledged and rewound.
      - ``cov_fatal_clear_meets_event``
+   * - C3
+     - The PHY pulses ``phy_retrain_done`` in the first cycle of
+       ``phy_retrain_req``, while the end is still active or in init. The end
+       enters retrain in the next cycle, after the answer, and waits there for
+       a pulse that never comes, with the request already low.
+     - high
+     - The end also leaves retrain once the request has fallen. The
+       specification allows the answer in any cycle of the request, including
+       its first.
+     - ``deep_p7_answer`` (``make formal``), which fails at step 95 on the RTL
+       before the fix
+   * - C4
+     - The replay FIFO let a pop make room for a push into a full FIFO, which
+       put ``replay_pop`` on the write enable of every entry. ``tlr_rbuf``
+       then missed WC setup by 73.9 ps in its unit layout.
+     - low
+     - A full FIFO refuses a push. The read credit of the replay buffer keeps
+       the FIFO from being pushed while full.
+     - assertion ``a_no_overflow`` of ``tlr_fifo_sva`` in every test,
+       ``make pnr``
