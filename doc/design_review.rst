@@ -215,8 +215,8 @@ Closure findings
 ----------------
 
 The random soak, the coverage closure tests and the proofs found faults in the
-RTL after the block was complete. None loses, duplicates or reorders a flit,
-and C3 hangs the link.
+RTL after the block was complete. None loses, duplicates or reorders a flit.
+C3 hangs the link.
 
 .. list-table::
    :header-rows: 1
