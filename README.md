@@ -299,7 +299,7 @@ not done.
 
 ## Release
 
-This state is release 1.0. Every check below passed on it, and the tests,
+This state is Release 1.0. Every check below passed on it, and the tests,
 the models and the proofs know of no data corruption or hang. The proofs found
 one hang, with a PHY that answers a retrain request in its first cycle, which
 is repaired in this state and guarded by `deep_p7_answer` in `make formal`.
