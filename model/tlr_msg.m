@@ -334,6 +334,17 @@ begin
   delivered[i] := 0;
 end;
 
+-- Count the flits in flight that the hold-off must outlast
+procedure start_holdoff(i: end_t);
+begin
+  node[i].holdoff := true;
+  old_flits[i] := chan[i].fill;
+  echo_flits[i] := 0;
+  if old_flits[i] = 0 then
+    echo_flits[i] := chan[peer(i)].fill;
+  end;
+end;
+
 procedure activate(i: end_t);
 begin
   alias n: node[i] do
@@ -802,12 +813,7 @@ ruleset i: end_t do
   ==>
   begin
     clear_link(i);
-    node[i].holdoff := true;
-    old_flits[i] := chan[i].fill;
-    echo_flits[i] := 0;
-    if old_flits[i] = 0 then
-      echo_flits[i] := chan[peer(i)].fill;
-    end;
+    start_holdoff(i);
     tidy(i);
   end;
 
@@ -833,12 +839,7 @@ ruleset i: end_t do
     upset := true;
     undefine node[i];
     clear_link(i);
-    node[i].holdoff := true;
-    old_flits[i] := chan[i].fill;
-    echo_flits[i] := 0;
-    if old_flits[i] = 0 then
-      echo_flits[i] := chan[peer(i)].fill;
-    end;
+    start_holdoff(i);
     tidy(i);
   end;
 

@@ -7,7 +7,16 @@ import sys
 import zlib
 from pathlib import Path
 
-from pnr_table import ReportError, metric, print_table, read_metrics, read_steps
+from pnr_table import (
+    CONSTRAINT_LINE,
+    CORNER_LINE,
+    UNROUTED_LINE,
+    ReportError,
+    metric,
+    print_table,
+    read_metrics,
+    read_steps,
+)
 
 ROOT = Path(__file__).resolve().parent.parent
 TOP = "tlr_top"
@@ -18,11 +27,6 @@ CHECK_NAMES = {"setup": "setup", "hold": "hold", "register_setup": "setup from a
 ALLOWANCE = 60.0
 SHOWN_SETUP_PATHS = 10
 SHOWN_CROSSINGS = 10
-CORNER_LINE = re.compile(
-    r"^corner (\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$"
-)
-UNROUTED_LINE = re.compile(r"^unrouted (\d+)$")
-CONSTRAINT_LINE = re.compile(r"^constraints (\S+) ([0-9a-f]{8})$")
 CELLS_LINE = re.compile(r"^cells (\S+) (\d+)$")
 PINS_LINE = re.compile(r"^crossing_pins (\d+)$")
 PATH_LINE = re.compile(r"^path (\w+) (\w+) (\d+) (\S+) (\S+) (\S+)$")
