@@ -22,19 +22,20 @@ Results
 ================  ==============================================  =========  ===========  =====
 Run               Size                                            States     Rules fired  Time
 ================  ==============================================  =========  ===========  =====
-tlr_msg           2-bit sequence, window 2, channel 2, 2 losses,  3,566,606  11,335,752   320 s
+tlr_msg           2-bit sequence, window 2, channel 2, 2 losses,  3,566,606  11,335,752   182 s
                   one reset or link drop, 2 tries, 1 retrain
-tlr_msg_escalate  as tlr_msg, with 3 losses, no reset or drop,    1,581,442  5,365,883    185 s
+tlr_msg_escalate  as tlr_msg, with 3 losses, no reset or drop,    1,581,442  5,365,883    91 s
                   1 try, 1 retrain
-tlr_pipe          2-bit sequence, window 2, FIFO of 4 beats       190,879    3,538,612    96 s
+tlr_pipe          2-bit sequence, window 2, FIFO of 4 beats       190,879    3,538,612    65 s
 ================  ==============================================  =========  ===========  =====
 
 All three runs pass with the rules listed under `Decisions for the
 specification`_. The script derives ``tlr_msg_escalate`` from ``tlr_msg.m`` by
 changing four constants, so that a retry escalates to a retrain and meets an
 error after it within the time limit. Times are for one core of the project
-machine, measured while it also ran three layouts, so the message model needs
-``MODEL_TIME_LIMIT`` above 300 seconds on a machine that busy.
+machine with little else running. While the machine also ran three layouts the
+message model took 320 seconds, so it needs ``MODEL_TIME_LIMIT`` above 300
+seconds on a machine that busy.
 
 The two message model runs are of the model with the init hold-off. A copy
 of it in which an end takes init flits during its hold-off fails the first run

@@ -123,17 +123,16 @@ fails a test that misses one.
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +209.8 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
 | `err_random` (seed 101) and `err_ecc_single` (seed 152) on the synthesized netlist | pass | pass (18,814 and 1,724 cycles) | `make gls` |
-| Message model and escalation run | pass | pass (3.6 million and 1.6 million states, 320 s and 185 s on a machine shared with three layouts) | `make model` |
-| Pipeline model | pass | pass (0.19 million states, 96 s) | `make model` |
+| Message model and escalation run | pass | pass (3.6 million and 1.6 million states, 182 s and 91 s) | `make model` |
+| Pipeline model | pass | pass (0.19 million states, 65 s) | `make model` |
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
 come from the run of `.ci/run` described above, on this state. `make synth`
 and `make gls` ran on the RTL of this state. The deep proof tasks ran one at a
 time, on the RTL before the end learned to leave the retrain state on an answer
 in the request's first cycle, and `make formal-deep` was not run as a whole.
-All three models were run after the message model's reset of one end started
-the init hold-off, with `MODEL_TIME_LIMIT=1200`, on a machine shared with three
-layouts. The synthesis figures are for the netlist before placement, with
+All three models were run on this state, with `MODEL_TIME_LIMIT=1200`, on a
+machine with little else running. The synthesis figures are for the netlist before placement, with
 ideal clocks and no wire load, timed on data pins with the reset input
 excluded.
 
@@ -287,10 +286,9 @@ not done.
   of the pair ones. The marked-flit model was not shown equivalent to its form
   before the two-end block moved into `tlr_fv_two_end`, and its proof and its
   two deliberate test bugs were run again instead.
-- The message model took 320 s in `make model` on a machine shared with three
-  layouts, more than the script's default limit of 300 s, and was run with
-  `MODEL_TIME_LIMIT=1200`. It was not timed on an idle machine after its reset
-  of one end learned the hold-off.
+- The message model takes 182 s in `make model` on an idle machine, but took
+  320 s on a machine shared with three layouts, more than the script's default
+  limit of 300 s. On a busy machine it needs `MODEL_TIME_LIMIT` above 300.
 - The committed budget table was derived before the last RTL change, in the
   retrain exit of `tlr_init`. Its segment margins on the final RTL were checked
   by hand with the functions of `scripts/budget.py`, not by `make budget`,
