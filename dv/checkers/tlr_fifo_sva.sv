@@ -1,7 +1,8 @@
 // Small FIFO checker
 
 module tlr_fifo_sva #(
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    parameter PTR_W = 2
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -10,7 +11,9 @@ module tlr_fifo_sva #(
     input wire                   pop,
     input wire                   empty,
     input wire                   full,
-    input wire [$clog2(DEPTH):0] count
+    input wire [$clog2(DEPTH):0] count,
+    input wire [      PTR_W-1:0] wr_index_reg,
+    input wire [      PTR_W-1:0] rd_index_reg
 );
 
   localparam COUNT_W = $clog2(DEPTH) + 1;
@@ -29,6 +32,11 @@ module tlr_fifo_sva #(
   a_no_underflow :
   assert property (!(pop && empty))
   else $error("FIFO popped while empty");
+
+  // Indices stay inside the storage
+  a_index_range :
+  assert property (32'(wr_index_reg) < DEPTH && 32'(rd_index_reg) < DEPTH)
+  else $error("FIFO index outside depth %0d", DEPTH);
 
   // Fill level
   a_count_range :
@@ -59,4 +67,7 @@ module tlr_fifo_sva #(
 
 endmodule
 
-bind tlr_fifo tlr_fifo_sva #(.DEPTH(DEPTH)) u_sva (.*);
+bind tlr_fifo tlr_fifo_sva #(
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
+) u_sva (.*);
