@@ -954,3 +954,44 @@ that are discarded as duplicates, damaged copies, retry requests and
 acknowledges, init flits and idle flits leave their slots unfilled. Each copy is
 judged by the window it was sent in, wherever it is at the window's edges, so a
 flit in flight when the window closes still counts if it is delivered later.
+
+Response bound
+~~~~~~~~~~~~~~
+
+Once no fault is injected, the oldest flit that an end has accepted and its
+peer has not yet delivered must be delivered within this many cycles, or an end
+must be fatal::
+
+   H + 12 T + 4 (R + I) + 2 (D_AB + D_BA) + 4 WINDOW + S + 64
+
+``T`` and ``I`` are the larger of the two ends' ``RETRY_TIMEOUT`` and
+``INIT_TIMEOUT``, ``R`` is the longest time the PHY takes to answer
+``phy_retrain_req``, and ``D_AB`` and ``D_BA`` are the one-way channel delays
+(see `Hold-off after a reset`_). ``S`` counts the cycles since the count started in which either PHY
+held ``m_phy_tx_ready`` low, counted once for each end, and ``H`` is the part of
+a hold-off that still has to run when the count starts.
+
+The count starts at the latest of the last fault, the flit's acceptance and
+the delivery of the flit ahead of it. A link that leaves the active state on
+its own, for a retrain, an init exchange or an ``INIT_TIMEOUT``, does not
+restart it. These events are faults:
+
+- a flit or beat that the link corrupts, drops, cuts short or forges, in either
+  direction, and a change of a channel delay,
+- ``phy_link_up`` low at an end while its peer's ``phy_retrain_req`` is low, so
+  a link drop, but not the PHY's retrain of the peer,
+- a stored-bit upset in the replay buffer, and a CRC or ECC injection through
+  ``CTRL``,
+- a reset by ``rst_n`` or a link reset of either end, and a fatal error.
+
+The bound follows from the retry rules. The receiving end's retry sends at most
+four requests, waiting ``RETRY_TIMEOUT`` after each, before each of its two
+retrains and after the second, which gives ``12 T``. Each retrain waits for the
+PHY's answer and for an init exchange that either ends or times out within
+``INIT_TIMEOUT``, and the sending end's own retry can take the link through two
+more retrains, which gives ``4 (R + I)``. After the last exchange a request and
+its replay cross the channel once each way, behind at most a full window of
+replayed duplicates at four cycles a flit, and 64 cycles cover the flit
+boundaries and the transmit and receive pipelines. The bound covers every
+escalation that the retry rules allow, so it is far above the time a single
+recovery takes.

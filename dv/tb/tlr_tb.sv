@@ -703,8 +703,18 @@ module tlr_tb;
               ));
   endtask
 
+  // Count stored-bit upsets and beats that a test rewrote on their way to an end
+  int stored_upsets = 0;
+  int rewritten_beats = 0;
+
+  always @(posedge clk) begin
+    if (phy_rx_valid_a && phy_rx_data_a != u_chan_ba.driven_data) rewritten_beats++;
+    if (phy_rx_valid_b && phy_rx_data_b != u_chan_ab.driven_data) rewritten_beats++;
+  end
+
   // Invert one bit of a stored replay buffer word
   task automatic flip_stored_bit(input bit end_b, input int address, input int bit_index);
+    stored_upsets++;
     if (end_b) begin
       if (bit_index < 256) u_b.u_rbuf.u_sram.u_data_lo.flip_bit(address, bit_index);
       else if (bit_index < 512) u_b.u_rbuf.u_sram.u_data_hi.flip_bit(address, bit_index - 256);

@@ -25,6 +25,9 @@ module tlr_tb_channel #(
 );
 
   int delay = 64;
+
+  // Beat as driven, which a test that forces the receiver's net cannot mask
+  bit [511:0] driven_data;
   int error_ppm = 0;
   int burst_ppm = 0;
   int drop_ppm = 0;
@@ -279,6 +282,7 @@ module tlr_tb_channel #(
     end
 
     out_data <= line_data[tail];
+    driven_data <= line_data[tail];
     out_sof <= line_sof[tail] && line_valid[tail];
     out_valid <= line_valid[tail];
     out_mark <= line_mark[tail] && line_valid[tail];
