@@ -26,7 +26,7 @@ to both ``tlr_top`` instances. That checker holds the invariants that name one
 end only, such as the replay stream and packer beat counts and the zero
 payload bits.
 
-Every property except P7 is also written as concurrent SVA and runs in every
+Every property is also written as concurrent SVA and runs in every
 simulation of ``make test``. ``dv/checkers/tlr_props_sva.sv`` is bound to ``tlr_top`` and
 ``dv/checkers/tlr_pair_props_sva.sv`` is bound to the testbench, where both ends
 are visible.
@@ -102,7 +102,7 @@ Properties
      - deep
      - not proven (``deep_p7`` at depth 212 did not finish, see Deadlock
        freedom)
-     - none
+     - ``a_p7_response``
 
 P1 checks a tag that each accepted flit carries in byte 4, so a lost,
 duplicated or reordered flit shows as a wrong tag or sequence number at the far
@@ -740,6 +740,11 @@ with its seed from the test lists.
      - ``tlr_lrsm`` never reissues a request on timeout
      - ``err_corrupt_request``, 121
      - 4595
+   * - ``a_p7_response``
+     - ``tlr_lrsm`` never reissues a request on timeout, run with Verilator's
+       error limit raised so that ``a_p6_delivery`` did not stop the test
+     - ``err_corrupt_request``, 121
+     - 47,644
 
 The P5 run was made with a bound of 12 cycles, before the bound was tightened
 to 5, and fired at 13. ``err_request_window_held`` keeps end A's window full

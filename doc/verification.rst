@@ -220,6 +220,11 @@ Features
        ``pready_reset``, ``a_holdoff_unheard``, ``a_holdoff_drops_init``
      - ``c_apb_after_rst_n``, ``c_apb_after_link_reset``, ``c_fatal_to_down``,
        ``c_holdoff_drops_phase1``
+   * - Delivery within the response bound, through retries, retrains and init
+       exchanges, in both directions
+     - every test, the soak included
+     - ``a_p7_response``
+     - ``c_p7_through_retrain``
 
 Error outcomes
 --------------
@@ -828,6 +833,66 @@ and the proof depth of each.
      - ``make formal-deep``, bounded at 60 cycles, which is short of the bound,
        so not proven
 
+Each property also has a concurrent SVA twin that runs in every test of
+``make test``: ``a_p1_order``, ``a_p2_header``, ``a_p2_beat_order``,
+``a_p2_crc``, ``a_p3_ack_covers``, ``a_p4_window``, ``a_p5_retry_bound``,
+``a_p6_delivery`` and ``a_p7_response``, in the order of the table. The twins of
+P6 and P7 check looser bounds than the proofs, because the testbench has channel
+delays, longer timeouts and a slower PHY. ``a_p7_response`` checks the
+specification's response bound (section *Latency*, *Response bound*) in each
+direction, and its count does not restart when a link retrains or runs an init
+exchange. At the end of every test it prints its longest wait against the bound
+for each direction.
+
+In a ``make test`` run of this state every test passed, and the longest waits
+that ``a_p7_response`` saw are those below. Each is the wait with the largest
+share of its bound in the list, and the bound differs from test to test with
+the timeouts, the channel delays and the stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test list
+     - A to B, cycles of bound
+     - B to A, cycles of bound
+   * - ``tests.list``
+     - 208 of 24,474 (``window``, 22)
+     - 208 of 24,474 (``window``, 22)
+   * - ``tests_cases.list``
+     - 422 of 21,413 (``case_replay_error_after_retrain``)
+     - 426 of 23,957 (``case_init_timeout``)
+   * - ``tests_corners.list``
+     - 220 of 21,360 (``cov_inject_write_at_clear``)
+     - 72 of 23,904 (``cov_request_in_activation``)
+   * - ``tests_coverage.list``
+     - 224 of 21,388 (``cov_retrain_link_drop``)
+     - 328 of 24,290 (``cov_request_full_window``)
+   * - ``tests_error.list``
+     - 547 of 22,630 (``err_corrupt_request``, 121)
+     - 547 of 22,629 (``err_request_window_held``, 181)
+   * - ``tests_mutants.list``
+     - 228 of 23,933 (``err_drop_in_replay_waiting``)
+     - no flit owed
+   * - ``tests_soak.list``
+     - 595 of 23,928 (``soak``, 1016)
+     - 663 of 23,988 (``soak_fill``, 2002)
+
+The longest wait is under 3% of its bound. The bound is set by every
+escalation that the retry rules allow, and four ``INIT_TIMEOUT`` periods at
+the reset value of 4096 make up about 16,000 cycles of it, so a recovery that
+is slower than it should be but ends within the bound is not flagged.
+
+``a_p7_response`` was shown to fire on a hang. On a copy of the repository in which
+``tlr_lrsm`` never reissues a retry request on timeout, a deliberate test bug,
+``err_corrupt_request`` (seed 121) loses B's request and B waits for good.
+The run used ``+verilator+error+limit+10000000`` so that the assertions that
+fire first did not end it. ``a_p6_delivery`` fired in cycle 2,485 and the
+test's own delivery check failed in cycle 21,431. The test then corrupted an
+idle flit in cycle 21,859, which restarted the count, and ``a_p7_response``
+fired in cycle 47,644 with a bound of 25,784 cycles, long before the cycle
+watchdog at 2,000,000. On the same copy ``err_random`` (seed 101) passes,
+so that test never waits on a timeout reissue.
+
 Random soak
 -----------
 
@@ -1430,6 +1495,14 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
      - A retry request reaches an end whose window spans the sequence wrap
      - 249
      - ``err_retry_across_wrap`` and 13 other runs
+   * - ``c_p7_through_retrain``
+     - ``tlr_pair_props_sva``
+     - The oldest owed flit delivered by a count that ran through a retrain
+     - 71
+     - ``case_init_timeout``, ``csr_counters``, ``csr_irq`` and 2 more
+
+The hits of ``c_p7_through_retrain`` are from a ``make test`` run of this state
+and the coverage report of that run, not from ``.ci/run``.
 
 Code coverage
 -------------
