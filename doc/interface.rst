@@ -967,9 +967,9 @@ must be fatal::
 ``T`` and ``I`` are the larger of the two ends' ``RETRY_TIMEOUT`` and
 ``INIT_TIMEOUT``, ``R`` is the longest time the PHY takes to answer
 ``phy_retrain_req``, and ``D_AB`` and ``D_BA`` are the one-way channel delays
-(see `Hold-off after a reset`_). ``S`` counts the cycles since the count started in which either PHY
-held ``m_phy_tx_ready`` low, counted once for each end, and ``H`` is the part of
-a hold-off that still has to run when the count starts.
+without stall cycles. ``S`` counts the cycles since the count started in which
+either PHY held ``m_phy_tx_ready`` low, once for each end, and ``H`` is the
+part of a hold-off that still has to run when the count starts.
 
 The count starts at the latest of the last fault, the flit's acceptance and
 the delivery of the flit ahead of it. A link that leaves the active state on
