@@ -582,8 +582,10 @@ retrain the retry stays open and the init exchange's replay serves as its next
 request. When the link becomes active the retry's timer starts and its retry
 acknowledge counts as already seen, so a bad or unexpected flit in that replay
 causes a new request at once. If the retry fails
-again after the second retrain, the end declares fatal. The tries and retrains
-are counted per retry and cleared when a retry succeeds.
+again after the second retrain, the end declares fatal. The tries start from
+zero again at each retrain, and the init replay counts as the first try of the
+next four. The tries and retrains are counted per retry and cleared when a retry
+succeeds.
 
 Errors and their outcomes
 -------------------------
