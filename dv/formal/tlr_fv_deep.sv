@@ -20,10 +20,7 @@ module tlr_fv_deep #(
     // From this cycle on until an end asks for a retrain or the solver turns
     // the channel quiet, corrupt every flit from A to B and drop every flit
     // from B to A, with no other fault (0 means no burst)
-    parameter BURST = 0,
-    // Answer a retrain request no earlier than its second cycle when set,
-    // because a PHY answer in the cycle in which the request rises is lost
-    parameter RETRAIN_WAIT = 0
+    parameter BURST = 0
 ) (
     input wire clk,
 
@@ -96,10 +93,9 @@ module tlr_fv_deep #(
     end
   end
 
-  wire answer_a = retrain_req_a && (RETRAIN_WAIT == 0 || retrain_a_reg);
-  wire answer_b = retrain_req_b && (RETRAIN_WAIT == 0 || retrain_b_reg);
-  wire done_a = answer_a && (!failing || retrain_done_a);
-  wire done_b = answer_b && (!failing || retrain_done_b);
+  // Answer a retrain request in any cycle while failing, at once when quiet
+  wire done_a = retrain_req_a && (!failing || retrain_done_a);
+  wire done_b = retrain_req_b && (!failing || retrain_done_b);
 
   // Offer tagged flits from both packers, numbered in acceptance order
   wire tx_sof_a;
