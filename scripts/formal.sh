@@ -31,6 +31,11 @@ case "$set_name" in
       "pair_recovery tlr_fv_pair.sby reach      P1 delivery after a retry that succeeded"
       "mark_prove   tlr_fv_mark.sby  induction  P1 exactly once and in order, with no depth bound"
       "deep_p7_answer tlr_fv_deep.sby bounded   P7 link leaves retrain when the PHY answers a request at once"
+      "fifo_depth3  tlr_fv_fifo.sby  induction  FIFO order, count and flags at DEPTH 3"
+      "fifo_depth4  tlr_fv_fifo.sby  induction  FIFO order, count and flags at DEPTH 4"
+      "fifo_depth5  tlr_fv_fifo.sby  induction  FIFO order, count and flags at DEPTH 5"
+      "fifo_depth1  tlr_fv_fifo.sby  induction  FIFO order, count and flags at DEPTH 1"
+      "fifo_reach   tlr_fv_fifo.sby  reach      FIFO word leaves the last slot after the FIFO filled behind it"
     )
     ;;
   deep)

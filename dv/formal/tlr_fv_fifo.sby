@@ -1,0 +1,32 @@
+[tasks]
+depth1 prove
+depth3 prove
+depth4 prove
+depth5 prove
+reach
+
+[options]
+timeout 900
+prove: mode prove
+prove: depth 2
+reach: mode bmc
+reach: depth 12
+reach: expect fail
+
+[engines]
+smtbmc yices
+
+[script]
+depth1: read_slang -G DEPTH=1 --top tlr_fv_fifo rtl/tlr_fifo.v dv/formal/tlr_fv_fifo.sv
+depth3: read_slang -G DEPTH=3 --top tlr_fv_fifo rtl/tlr_fifo.v dv/formal/tlr_fv_fifo.sv
+depth4: read_slang -G DEPTH=4 --top tlr_fv_fifo rtl/tlr_fifo.v dv/formal/tlr_fv_fifo.sv
+depth5: read_slang -G DEPTH=5 --top tlr_fv_fifo rtl/tlr_fifo.v dv/formal/tlr_fv_fifo.sv
+reach: read_slang -G DEPTH=3 --top tlr_fv_fifo rtl/tlr_fifo.v dv/formal/tlr_fv_fifo.sv
+prep -top tlr_fv_fifo
+memory_map
+prove: chformal -remove c:w_*
+reach: chformal -assert -remove c:* c:w_wrapped_order %d
+
+[files]
+rtl/tlr_fifo.v ../../rtl/tlr_fifo.v
+dv/formal/tlr_fv_fifo.sv tlr_fv_fifo.sv
