@@ -272,9 +272,11 @@ says.
      - 100
      - Three timeouts in the quiet period, see below
 
-The P7 tasks also answer a retrain request no earlier than the second cycle of
-the request (parameter ``RETRAIN_WAIT``), because an answer in the first cycle
-is lost (see below).
+While the channel fails, the PHY of the P7 tasks answers a retrain request in
+any cycle of the request, the first included. In the quiet period it answers in
+the request's first cycle. The burst of ``deep_p7_burst``, ``deep_p7_reach``
+and ``deep_p7_answer`` has no PHY fault, so there every request is answered in
+its first cycle.
 
 A ``RETRY_TIMEOUT`` of 8 is shorter than the round trip of a request and its
 replayed flit (about 19 cycles), so a request sent in the quiet period can time
@@ -326,9 +328,9 @@ A depth of 212 holds that, followed by the whole bound of 100 cycles.
        ``deep_p7``.
    * - ``deep_p7_answer``
      - bounded, depth 100
-     - The burst of ``deep_p7_burst`` with a PHY that answers a retrain
-       request in its first cycle. No end stays in the retrain state for a
-       second cycle after its ``phy_retrain_req`` has fallen.
+     - The burst of ``deep_p7_burst``, from step 40. No end stays in the
+       retrain state for a second cycle after its ``phy_retrain_req`` has
+       fallen.
 
 ``deep_p7_single``, ``deep_p7_burst`` and ``deep_p7_answer`` send zero
 payloads and leave out P1. Each checks only the assertions named here, and the
@@ -438,7 +440,8 @@ These are the assumptions and abstractions under which the proofs hold.
   (``deep_wrap``).
 - The P7 tasks program ``RETRY_TIMEOUT`` to 8 and ``INIT_TIMEOUT`` to 28 and
   set a hold-off of 16 cycles after reset. Their PHY answers a retrain request
-  no earlier than its second cycle, in the quiet period in that cycle.
+  as in the other deep tasks, in any cycle of the request while the channel
+  fails and in its first cycle in the quiet period.
 
 Results
 -------

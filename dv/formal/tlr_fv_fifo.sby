@@ -23,6 +23,8 @@ depth4: read_slang -G DEPTH=4 --top tlr_fv_fifo rtl/tlr_fifo.v dv/formal/tlr_fv_
 depth5: read_slang -G DEPTH=5 --top tlr_fv_fifo rtl/tlr_fifo.v dv/formal/tlr_fv_fifo.sv
 reach: read_slang -G DEPTH=3 --top tlr_fv_fifo rtl/tlr_fifo.v dv/formal/tlr_fv_fifo.sv
 prep -top tlr_fv_fifo
+# Map the storage to exactly DEPTH words. The solver's array would hold a word
+# for every index value and hide a write past the last entry.
 memory_map
 prove: chformal -remove c:w_*
 reach: chformal -assert -remove c:* c:w_wrapped_order %d

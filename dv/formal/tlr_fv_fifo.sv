@@ -96,8 +96,7 @@ module tlr_fv_fifo #(
     end
   end
 
-  // Hold the indices and the tracked word in place, so that the induction
-  // closes in one step
+  // Induction invariants
   wire [31:0] write_index = u_fifo.wr_index_reg;
   wire [31:0] read_index = u_fifo.rd_index_reg;
   wire [31:0] span = read_index + level_reg;
