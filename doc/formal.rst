@@ -2,10 +2,11 @@ Formal proofs
 =============
 
 SymbiYosys proves the retry properties of Turangi-LLR on the reduced build
-(``SEQ_W = 4``, ``WINDOW = 4``). Seven harnesses in ``dv/formal`` drive the RTL.
+(``SEQ_W = 4``, ``WINDOW = 4``). Eight harnesses in ``dv/formal`` drive the RTL.
 The receive harness holds ``tlr_rx`` alone, the buffer harness holds
-``tlr_rbuf`` alone, the end harness holds one ``tlr_top`` whose peer sends
-flits with any header, good or corrupted, and the pair harness holds two
+``tlr_rbuf`` alone, the FIFO harness holds ``tlr_fifo`` alone, the end harness
+holds one ``tlr_top`` whose peer sends flits with any header, good or
+corrupted, and the pair harness holds two
 ``tlr_top`` instances back to back through a channel that can drop or corrupt
 any flit in either direction. The quiet harness holds the same pair, lets the
 channel fail only for a short period after the link comes up and then keeps it
@@ -547,10 +548,16 @@ Each ``.sby`` file holds the time limit of its tasks: 900 s, and 600 s for
      - 65
      - 29
 
-The deep tasks were run on this state one at a time with ``sby -f``, as
-``make formal-deep`` runs them, each on one core beside the layout runs and up
-to two other SymbiYosys runs, so the times vary from run to run.
-``make formal-deep`` itself was not run, because ``deep_p7`` cannot finish.
+The table below is one run of ``make formal-deep FORMAL_JOBS=2`` on this
+state, with the PHY of the P7 tasks answering a retrain request in any cycle of
+the request. It took 4,197 s in all. Other proofs, simulations and a layout run
+shared the machine at a load average of 12 to 16 on its 8 cores, so the times
+are longer than on an idle machine. ``deep_p7`` reached its limit of 4,200 s
+and counts as failed. Its processor time is ABC's own count at its last
+finished step, because the run was stopped. The script's summary table was
+not printed, because the script file was changed while it ran, so the rows
+below come from the result file that each task writes. ``deep_p7_answer`` is
+in the CI set (see the table above).
 
 .. list-table::
    :header-rows: 1
@@ -559,67 +566,70 @@ to two other SymbiYosys runs, so the times vary from run to run.
      - Kind
      - Depth
      - Result
-     - Wall time, 1 job (s)
+     - Wall time (s)
      - Processor time (s)
    * - ``deep_p7``
      - bounded
      - 212
-     - stopped, every step up to 72 passed
-     - 2,002
-     - 1,677
+     - TIMEOUT, every step up to 75 passed
+     - 4,202
+     - about 4,040
    * - ``deep_bmc``
      - bounded
      - 60
      - PASS
-     - 882
-     - 777
+     - 705
+     - 634
    * - ``deep_p7_burst``
      - bounded
      - 184
      - PASS
-     - 2,434
-     - 2,197
+     - 2,030
+     - 1,684
    * - ``deep_p7_reach``
      - reach
      - 140
      - REACHED (step 123)
-     - 115
-     - 99
+     - 150
+     - 140
    * - ``deep_retry``
      - reach
      - 134
      - REACHED (step 130)
-     - 228
-     - 205
+     - 276
+     - 226
    * - ``deep_p7_single``
      - bounded
      - 100
      - PASS
-     - 65
-     - 59
-   * - ``deep_p7_answer``
-     - bounded
-     - 100
-     - FAIL (step 94) before the repair, PASS after it
-     - 30, 14
-     - 27, 7
+     - 92
+     - 70
    * - ``deep_wrap``
      - reach
      - 116
      - REACHED (step 112)
-     - 67
-     - 59
+     - 89
+     - 75
 
-In the trace of ``deep_p7_reach`` the solver turns the channel quiet at step
-70, after end B's fourth retry request was lost. B's timeout runs out in the
-quiet period, and B retrains at step 84. B is active again at step 107 and A
-at step 114, and A delivers at step 122 the flit from B that it has owed since
-step 70, 52 quiet cycles later. The task reports the witness at step 123.
+Steps 73, 74 and 75 of ``deep_p7`` took about 8, 12 and 11 minutes, so the
+depth of 212 is far out of reach. On the RTL before the end learned to leave
+the retrain state once the request has fallen (the retrain-exit repair), with
+an answer no earlier than the request's second cycle, the same task had passed
+every step up to 72 in 2,002 s.
+
+In the trace of ``deep_p7_reach`` the channel is quiet from step 74. End B
+raises ``phy_retrain_req`` at step 84 and the PHY answers in the same cycle.
+B is in the retrain state for one cycle, starts its init exchange at step 86
+and is active again at step 107, and A at step 114. A delivers at step 122 the
+flit from B that it has owed since step 74, 48 quiet cycles later. The task
+reports the witness at step 123.
 
 The attempts at P7 are listed below. The first three were run on earlier
-states with the pair harness's timeouts and no hold-off, the last two on this
-state with the settings of the P7 tasks. All were run with ``sby -f`` or
-``yosys-abc`` by hand, one job each, beside other runs.
+states with the pair harness's timeouts and no hold-off. Attempts 4 and 5 were
+run with the settings of the P7 tasks on the RTL before the retrain-exit
+repair, with a PHY that answered a retrain request no earlier than its second
+cycle. All were run with ``sby -f`` or ``yosys-abc`` by hand, one job each,
+beside other runs. The run of ``deep_p7`` on this state is in the table above.
 
 .. list-table::
    :header-rows: 1
@@ -749,6 +759,68 @@ to 5, and fired at 13. ``err_request_window_held`` keeps end A's window full
 with its packer waiting for its whole run, so ``a_p5_retry_bound`` also watches
 requests and timeout reissues made in that state in simulation.
 
+FIFO order
+----------
+
+``tlr_fifo`` holds the corrected words that the replay buffer passes on. Its
+indices wrap at ``DEPTH``, which need not be a power of two. The FIFO harness
+(``dv/formal/tlr_fv_fifo.sv``) holds the FIFO alone with 8-bit words. Reset,
+flush, push, pop and the pushed data are free inputs, and reset is asserted in
+the first cycle.
+
+The harness keeps its own fill level. It accepts a push only below ``DEPTH``
+and a pop only above zero, because a full FIFO refuses a push even when it is
+popped in the same cycle. The free input ``mark`` picks one accepted word, and
+the harness stores that word and counts the words ahead of it. Reset and flush
+drop the mark. The mark can fall on any accepted word, so the assertions below
+show that every word leaves once and in the order in which it entered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``p_order``
+     - When the marked word is popped with no word ahead of it, ``pop_data``
+       holds it.
+   * - ``p_kept``
+     - Fewer words are ahead of the marked word than the FIFO holds.
+   * - ``p_count``, ``p_empty``, ``p_full``
+     - ``count`` equals the harness's level, and ``empty`` and ``full`` agree
+       with it.
+   * - ``i_level``, ``i_index``, ``i_span``, ``i_slot``, ``i_word``
+     - Invariants for the induction. The level is at most ``DEPTH``, both
+       indices are below ``DEPTH``, the write index is the read index plus the
+       level modulo ``DEPTH``, the marked word's slot is the read index plus
+       the words ahead of it modulo ``DEPTH``, and that slot holds the marked
+       word.
+
+The tasks ``fifo_depth1``, ``fifo_depth3``, ``fifo_depth4`` and
+``fifo_depth5`` prove these assertions by k-induction at depth 2 with
+``smtbmc yices``, each in a few seconds. Depth 1 fails, because an assertion
+in a clocked block checks the values of the cycle before. The script maps the
+storage to exactly ``DEPTH`` words with ``memory_map``, because the solver's
+array would otherwise hold a word for every index value and hide a write past
+the last entry. The reach task ``fifo_reach`` (``DEPTH`` 3, depth 12) finds a marked word written
+to the last slot, the FIFO filled behind it, and the word popped in order at
+step 7.
+
+As a deliberate test bug, the FIFO's earlier index increment, which wraps only
+at a power of two, was applied to a copy of the repository. At ``DEPTH`` 3,
+``fifo_depth3`` fails, because the induction step breaks ``i_index`` and
+``i_span``. The base case of depth 2 is too short to reach index 3, so a BMC
+run of the same assertions to depth 12 was added on the copy, and it fails
+``i_index`` and ``i_span`` at step 5. A BMC run with only the ``p_*``
+assertions fails ``p_order`` at step 6, where the marked word was written to
+index 3, outside the storage, and the pop returned a word that had already
+left. Without
+``memory_map`` that run passes, because the solver's array keeps a fourth
+word. At ``DEPTH`` 4 the earlier increment passes, as expected.
+
+``dv/checkers/tlr_fifo_sva.sv`` checks the index range, the count and the
+flags in every simulation. The order of the words is not checked there on its
+own, only through P1 and ``a_p1_order`` at the far end.
+
 What is not proven
 ------------------
 
@@ -793,9 +865,9 @@ deliveries after a wrap and a retry across one.
 
 P7 is not proven. ``deep_p7`` needs a depth of 212 for a failing period that
 reaches a retrain and its init exchange followed by the whole bound, and it
-was stopped after 2,002 s with every step up to 72 passed, before any failing
-period can reach a retrain (step 82). Interpolation did not finish either
-(attempt 5), and the earlier runs of ``abc pdr`` ended undecided. What
+reached its limit of 4,200 s with every step up to 75 passed, before any
+failing period can reach a retrain (step 82). Interpolation did not finish
+either (attempt 5), and the earlier runs of ``abc pdr`` ended undecided. What
 supports the bound of 100 cycles with the settings of the P7 tasks is the
 cycle count, ``deep_p7_burst``, which passes at depth 184 for one pattern of
 faults (a burst from step 32 up to the first retrain), and the reach trace of
@@ -804,9 +876,10 @@ bound of 80 with the pair harness's timeouts has been checked only for waits
 that start by cycle 15 (attempt 3). Other timeout settings and a channel with
 delay are not covered.
 
-The P7 tasks other than ``deep_p7_answer`` answer a retrain request no
-earlier than its second cycle (``RETRAIN_WAIT``). They were run before the
-end learned to take an answer in the first cycle, and were not run again.
+The P7 tasks answer a retrain request in any cycle of the request, the first
+included, and were run on the RTL with the retrain-exit repair.
+``deep_p7_single``, ``deep_p7_burst`` and ``deep_p7_answer`` pass and
+``deep_p7_reach`` finds its witness, as before the repair.
 
 Induction with ``abc pdr`` did not converge for the pair in a run of about 20
 minutes, nor for P2 and P5 in runs of about 10 minutes, which is why those
