@@ -447,16 +447,11 @@ These are the assumptions and abstractions under which the proofs hold.
 Results
 -------
 
-The table below is one run of ``make formal FORMAL_JOBS=3`` on this state,
-which took 619 s in all. Three layout runs shared the machine at a load
-average of about 19 on its 8 cores, so processor time is about half of wall
-time, and the times are longer than on an idle machine and vary from run to
-run. Every task gave the same result as on the RTL before the replay FIFO
-refused a push when full and before a reset by ``rst_n`` started a hold-off.
-The table is from the RTL before the end learned to leave the retrain state
-when the PHY answers a request in its first cycle, and does not include
-``deep_p7_answer``, which joined the CI set afterwards (14 s, PASS at depth
-100).
+The table below is one run of ``make formal FORMAL_JOBS=2`` on this state,
+which took 936 s in all. Other proofs, simulations and a layout run shared the
+machine at a load average of 7 to 13 on its 8 cores, so the times are longer
+than on an idle machine and vary from run to run. The
+FIFO tasks take about a second each, and their processor time rounds to zero.
 Each ``.sby`` file holds the time limit of its tasks: 900 s, and 600 s for
 ``mark_prove``.
 
@@ -473,80 +468,116 @@ Each ``.sby`` file holds the time limit of its tasks: 900 s, and 600 s for
      - reach
      - 128
      - REACHED
-     - 551
-     - 309
+     - 532
+     - 412
    * - ``quiet_bmc``
      - bounded
      - 85
      - PASS
-     - 604
-     - 325
+     - 664
+     - 521
    * - ``quiet_reach``
      - reach
      - 85
      - REACHED
-     - 14
-     - 13
+     - 25
+     - 20
    * - ``rbuf_prove``
      - induction
      - unbounded
      - PASS
-     - 3
-     - 1
+     - 4
+     - 2
    * - ``end_window``
      - induction
      - unbounded
      - PASS
-     - 36
-     - 32
+     - 85
+     - 76
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 49
-     - 41
+     - 62
+     - 59
    * - ``end_reach``
      - reach
      - 40
      - REACHED
-     - 25
-     - 22
+     - 36
+     - 33
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 37
-     - 29
+     - 36
+     - 35
    * - ``rx_reach``
      - reach
      - 24
      - REACHED
-     - 6
-     - 3
+     - 5
+     - 4
    * - ``pair_bmc``
      - bounded
      - 36
      - PASS
-     - 135
-     - 67
+     - 101
+     - 99
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 169
-     - 78
+     - 88
+     - 87
    * - ``pair_recovery``
      - reach
      - 40
      - REACHED
-     - 145
-     - 67
+     - 122
+     - 109
    * - ``mark_prove``
      - induction
      - unbounded
      - PASS
-     - 65
-     - 29
+     - 72
+     - 59
+   * - ``deep_p7_answer``
+     - bounded
+     - 100
+     - PASS
+     - 15
+     - 12
+   * - ``fifo_depth3``
+     - induction
+     - unbounded
+     - PASS
+     - 1
+     - 0
+   * - ``fifo_depth4``
+     - induction
+     - unbounded
+     - PASS
+     - 1
+     - 0
+   * - ``fifo_depth5``
+     - induction
+     - unbounded
+     - PASS
+     - 1
+     - 0
+   * - ``fifo_depth1``
+     - induction
+     - unbounded
+     - PASS
+     - 2
+     - 0
+   * - ``fifo_reach``
+     - reach
+     - 12
+     - REACHED
+     - 1
+     - 0
 
 The table below is one run of ``make formal-deep FORMAL_JOBS=2`` on this
 state, with the PHY of the P7 tasks answering a retrain request in any cycle of
