@@ -826,31 +826,31 @@ show that every word leaves once and in the order in which it entered.
        the words ahead of it modulo ``DEPTH``, and that slot holds the marked
        word.
 
-The tasks ``fifo_depth1``, ``fifo_depth3``, ``fifo_depth4`` and
-``fifo_depth5`` prove these assertions by k-induction at depth 2 with
-``smtbmc yices``, each in a few seconds. Depth 1 fails, because an assertion
-in a clocked block checks the values of the cycle before. The script maps the
-storage to exactly ``DEPTH`` words with ``memory_map``, because the solver's
-array would otherwise hold a word for every index value and hide a write past
-the last entry. The reach task ``fifo_reach`` (``DEPTH`` 3, depth 12) finds a marked word written
+The tasks ``fifo_depth1``, ``fifo_depth3``, ``fifo_depth4`` and ``fifo_depth5``
+prove these assertions by k-induction at depth 2 with ``smtbmc yices``, each in
+a few seconds. Depth 1 fails, because an assertion in a clocked block checks
+the values of the cycle before. The ``.sby`` file maps the storage to exactly
+``DEPTH`` words with ``memory_map``, because the solver's array would otherwise
+hold a word for every index value and hide a write past the last entry. The
+reach task ``fifo_reach`` (``DEPTH`` 3, depth 12) finds a marked word written
 to the last slot, the FIFO filled behind it, and the word popped in order at
 step 7.
 
 As a deliberate test bug, the FIFO's earlier index increment, which wraps only
 at a power of two, was applied to a copy of the repository. At ``DEPTH`` 3,
-``fifo_depth3`` fails, because the induction step breaks ``i_index`` and
-``i_span``. The base case of depth 2 is too short to reach index 3, so a BMC
-run of the same assertions to depth 12 was added on the copy, and it fails
-``i_index`` and ``i_span`` at step 5. A BMC run with only the ``p_*``
-assertions fails ``p_order`` at step 6, where the marked word was written to
-index 3, outside the storage, and the pop returned a word that had already
-left. Without
-``memory_map`` that run passes, because the solver's array keeps a fourth
-word. At ``DEPTH`` 4 the earlier increment passes, as expected.
+``fifo_depth3`` fails with the result UNKNOWN, because the induction step
+breaks ``i_index`` and ``i_span``. The base case of depth 2 is too short to
+reach index 3, so a BMC run of the same assertions to depth 12 was added on the
+copy, and it fails ``i_index`` and ``i_span`` at step 5. A BMC run with only
+the ``p_*`` assertions fails ``p_order`` at step 6, where the marked word was
+written to index 3, outside the storage, and the pop returned a word that had
+already left. Without ``memory_map`` that run passes, because the solver's
+array keeps a fourth word. At ``DEPTH`` 4 the earlier increment passes, as
+expected.
 
-``dv/checkers/tlr_fifo_sva.sv`` checks the index range, the count and the
-flags in every simulation. The order of the words is not checked there on its
-own, only through P1 and ``a_p1_order`` at the far end.
+``dv/checkers/tlr_fifo_sva.sv`` checks the index range, the count and the flags
+in every simulation. The order of the words is not checked there on its own,
+only through P1 and ``a_p1_order`` at the far end.
 
 What is not proven
 ------------------
