@@ -1,14 +1,20 @@
 [tasks]
-depth1 prove
-depth3 prove
-depth4 prove
-depth5 prove
+depth1
+depth3
+depth4
+depth5
 reach
 
 [options]
 timeout 900
-prove: mode prove
-prove: depth 2
+depth1: mode prove
+depth1: depth 2
+depth3: mode prove
+depth3: depth 2
+depth4: mode prove
+depth4: depth 2
+depth5: mode prove
+depth5: depth 2
 reach: mode bmc
 reach: depth 12
 reach: expect fail
@@ -26,7 +32,10 @@ prep -top tlr_fv_fifo
 # Map the storage to exactly DEPTH words. The solver's array would hold a word
 # for every index value and hide a write past the last entry.
 memory_map
-prove: chformal -remove c:w_*
+depth1: chformal -remove c:w_*
+depth3: chformal -remove c:w_*
+depth4: chformal -remove c:w_*
+depth5: chformal -remove c:w_*
 reach: chformal -assert -remove c:* c:w_wrapped_order %d
 
 [files]
