@@ -272,3 +272,14 @@ C3 hangs the link.
        the FIFO from being pushed while full.
      - assertion ``a_no_overflow`` of ``tlr_fifo_sva`` in every test,
        ``make pnr``
+   * - C5
+     - ``tlr_fifo`` advanced its indices by a plain increment, which wraps at
+       the depth only when the depth is a power of two. At a depth of 3 the
+       fourth push would write past the last entry, and the pop would read
+       it. The replay FIFO has a depth of 4, so the block was not affected.
+     - low
+     - The indices wrap at ``DEPTH`` for any depth, and the FIFO checker
+       asserts that they stay below it.
+     - ``fifo_depth1``, ``fifo_depth3``, ``fifo_depth4`` and ``fifo_depth5``
+       (``make formal``), and assertion ``a_index_range`` of ``tlr_fifo_sva``
+       in every test. ``fifo_depth3`` fails with the plain increment.
