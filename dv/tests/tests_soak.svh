@@ -158,6 +158,9 @@ task automatic test_soak();
   soak_drops = $urandom_range(2);
   soak_upsets = $urandom_range(4);
 
+  // Draw every retrain answer delay from 0 up to retrain_cycles
+  u_phy.random_answers();
+
   // Keep burst stalls off the 64-cycle seeds, whose recovery is held to the target
   if (!$test$plusargs("PHY_STALL")) u_phy.stall_mode = $urandom_range(at_64 ? 2 : 3);
   offer_always = $urandom_range(2) == 0;
@@ -177,6 +180,7 @@ task automatic test_soak();
            u_chan_ba.burst_ppm, u_chan_ba.drop_ppm);
   $display("soak: %0d forced retrains, %0d link drops, %0d stored bit upsets", soak_retrains,
            soak_drops, soak_upsets);
+  $display("soak: retrain answers 0 to %0d cycles after the request rises", u_phy.retrain_cycles);
   $display("soak: PHY stall %s, packer %s, %0d flits each way",
            soak_stall_names[u_phy.stall_mode], offer_always ? "always offering" : $sformatf(
            "gaps up to %0d cycles", max_gap), flits);
@@ -210,8 +214,9 @@ task automatic test_soak();
                 "end %s corrected no word after %0d upsets", end_name(e), soak_upsets_at[e]));
     reg_expect(e, ADDR_CNT_ECC_UNCORR, 32'hFFFF_FFFF, 0, "no uncorrectable word");
     reg_read(e, ADDR_CNT_RETRAIN, value);
-    $display("soak: end %s retrained %0d times, %0d forced", end_name(e), value,
-             soak_retrains_at[e]);
+    $display("soak: end %s retrained %0d times, %0d forced, %0d answered in the first cycle",
+             end_name(e), value, soak_retrains_at[e],
+             e ? u_phy.first_answers_b : u_phy.first_answers_a);
     expect_that(value >= soak_retrains_at[e], $sformatf(
                 "end %s counted %0d retrains for %0d forced", end_name(e), value,
                 soak_retrains_at[e]));
