@@ -180,9 +180,12 @@ module tlr_init_sva #(
       phy_retrain_req
   ));
 
+  // Hold retrain only while the request stands, because after an answer in the request's
+  // first cycle the link leaves retrain on seeing the request low
   a_retrain_exit :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      in_retrain && quiet && !phy_retrain_done |=> in_retrain);
+      in_retrain && phy_link_up && phy_retrain_req && !phy_retrain_done && !fatal_input
+      |=> in_retrain);
 
   a_link_down :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
