@@ -11,7 +11,11 @@ module tlr_pair_cover (
     input wire rx_bad_a,
     input wire rx_bad_b,
     input wire request_wrap_a,
-    input wire request_wrap_b
+    input wire request_wrap_b,
+    input wire retrain_req_a,
+    input wire retrain_req_b,
+    input wire retrain_done_a,
+    input wire retrain_done_b
 );
 
   wire running = rst_n_a && rst_n_b;
@@ -30,6 +34,11 @@ module tlr_pair_cover (
   c_request_across_wrap :
   cover property (@(posedge clk) running && (request_wrap_a || request_wrap_b));
 
+  // Cover a retrain answered in the cycle its request rises
+  c_retrain_first_cycle :
+  cover property (@(posedge clk) running && ($rose(retrain_req_a) && retrain_done_a ||
+                                             $rose(retrain_req_b) && retrain_done_b));
+
 endmodule
 
 bind tlr_tb tlr_pair_cover u_pair_cover (
@@ -43,5 +52,9 @@ bind tlr_tb tlr_pair_cover u_pair_cover (
     .rx_bad_a       (u_a.rx_bad),
     .rx_bad_b       (u_b.rx_bad),
     .request_wrap_a (request_wrap_a),
-    .request_wrap_b (request_wrap_b)
+    .request_wrap_b (request_wrap_b),
+    .retrain_req_a  (retrain_req_a),
+    .retrain_req_b  (retrain_req_b),
+    .retrain_done_a (retrain_done_a),
+    .retrain_done_b (retrain_done_b)
 );

@@ -1600,6 +1600,98 @@ task automatic test_request_at_activation();
   expect_healthy("request at activation");
 endtask
 
+// Retrains answered in the cycle the request rises, at B, A, B and A in turn, with traffic both
+// ways. Each retrain comes from five bad copies of one flit, as in the soak.
+task automatic test_retrain_first_cycle();
+  int forced[2];
+  int answers[2];
+  int retrains[2];
+  int inits[2];
+  int flits;
+  logic [31:0] value;
+  u_phy.retrain_cycles = 0;
+  flits = 3000;
+  error_bring_up();
+  set_retry_timeout(200);
+  send_and_settle(70, 70);
+  u_agent_a.start_random(flits, 1'b1);
+  u_agent_b.start_random(flits, 1'b1);
+  for (int e = 0; e < 2; e++) forced[e] = 0;
+
+  for (int round = 0; round < 4; round++) begin
+    int receiver;
+    int seq;
+    int waited;
+    receiver = round % 2 == 0 ? 1 : 0;
+    wait_cycles(400);
+
+    // Drive the receiver's retry to a retrain
+    answers[0] = u_phy.first_answers_a;
+    answers[1] = u_phy.first_answers_b;
+    retrains[0] = u_phy.retrains_a;
+    retrains[1] = u_phy.retrains_b;
+    seq = (receiver ? int'(u_ref_a.wr_ptr) : int'(u_ref_b.wr_ptr)) + 2;
+    seq &= 255;
+    $display("[cycle %0d] round %0d: corrupt five copies of flit %0d to end %s", cycle, round, seq,
+             end_name(receiver));
+    if (receiver) u_chan_ab.corrupt_seq_copies(seq, 5);
+    else u_chan_ba.corrupt_seq_copies(seq, 5);
+    waited = 0;
+    while (!(receiver ? retrain_req_b : retrain_req_a) && waited < 50_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    u_chan_ab.cancel_seq_requests();
+    u_chan_ba.cancel_seq_requests();
+    expect_that(waited < 50_000, $sformatf("round %0d: end %s did not retrain", round, end_name(
+                receiver)));
+    if (waited >= 50_000) break;
+    forced[receiver]++;
+    for (int e = 0; e < 2; e++) inits[e] = watch_count[e][SIDE_TX][FLIT_INIT];
+
+    // Check the answer once the PHY has taken it
+    wait_cycles(2);
+    expect_that((receiver ? u_phy.first_answers_b : u_phy.first_answers_a) == answers[receiver] + 1,
+                $sformatf("round %0d: end %s retrain not answered in its first cycle", round,
+                          end_name(receiver)));
+    expect_that(u_phy.retrains_a + u_phy.retrains_b == retrains[0] + retrains[1] + 1, $sformatf(
+                "round %0d: %0d retrains at A and %0d at B, expected one at %s", round,
+                u_phy.retrains_a - retrains[0], u_phy.retrains_b - retrains[1],
+                end_name(receiver)));
+
+    // Wait for both ends to send init flits and come back
+    waited = 0;
+    while (!(watch_count[0][SIDE_TX][FLIT_INIT] > inits[0] &&
+             watch_count[1][SIDE_TX][FLIT_INIT] > inits[1] && active_a && active_b) &&
+           waited < 50_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_that(waited < 50_000, $sformatf(
+                "round %0d: link not active again %0d cycles after the retrain of end %s", round,
+                waited, end_name(receiver)));
+    if (waited >= 50_000) break;
+    $display("[cycle %0d] round %0d: end %s answered in its first cycle, active again after %0d",
+             cycle, round, end_name(receiver), waited);
+  end
+
+  // Check delivery and the counters
+  while (u_agent_a.to_send > 0 || u_agent_b.to_send > 0) wait_cycles(100);
+  wait_quiet_delivery(50_000);
+  $display("retrain first cycle: delivered %0d A to B and %0d B to A", u_sb_ab.delivered,
+           u_sb_ba.delivered);
+  expect_that(u_sb_ab.delivered == flits + 70 && u_sb_ba.delivered == flits + 70, $sformatf(
+              "delivered %0d and %0d of %0d", u_sb_ab.delivered, u_sb_ba.delivered, flits + 70));
+  for (int e = 0; e < 2; e++) begin
+    reg_read(e, ADDR_CNT_RETRAIN, value);
+    $display("retrain first cycle: end %s retrained %0d times, %0d forced, %0d in the first cycle",
+             end_name(e), value, forced[e], e ? u_phy.first_answers_b : u_phy.first_answers_a);
+    expect_that(value == forced[e] && forced[e] == 2, $sformatf(
+                "end %s counted %0d retrains for %0d forced", end_name(e), value, forced[e]));
+  end
+  expect_healthy("retrain first cycle");
+endtask
+
 string error_request = "";
 int error_test = 0;
 bit error_finished = 1'b0;
@@ -1636,6 +1728,7 @@ task automatic run_error(input string name, output bit found);
     "err_request_at_activation": error_test = 27;
     "err_retry_across_wrap": error_test = 28;
     "err_ecc_double_whole_flit": error_test = 29;
+    "err_retrain_first_cycle": error_test = 30;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -1817,5 +1910,11 @@ initial begin
   wait (error_test == 29);
   u_ref_a.zeroed_flit_whole = 1'b1;
   test_ecc_double();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 30);
+  test_retrain_first_cycle();
   error_finished = 1'b1;
 end
