@@ -163,7 +163,7 @@ module tlr_tb_phy (
       end else begin
         retrain_left_a = answer_delay(1'b0) > 0 ? answer_delay(1'b0) : 1;
         if (answer_random)
-          $display("[cycle %0d] phy: end A retrain answered after %0d cycles", cycle,
+          $display("[cycle %0d] phy: end A retrain answered after %0d cycle(s)", cycle,
                    retrain_left_a);
       end
       if (answer_random) next_delay_a = draw_delay();
@@ -177,7 +177,7 @@ module tlr_tb_phy (
       end else begin
         retrain_left_b = answer_delay(1'b1) > 0 ? answer_delay(1'b1) : 1;
         if (answer_random)
-          $display("[cycle %0d] phy: end B retrain answered after %0d cycles", cycle,
+          $display("[cycle %0d] phy: end B retrain answered after %0d cycle(s)", cycle,
                    retrain_left_b);
       end
       if (answer_random) next_delay_b = draw_delay();

@@ -42,16 +42,19 @@ task automatic soak_wait_active(input string what);
                                               what));
 endtask
 
-// Corrupt five copies of one flit so that its receiver retrains once
+// Corrupt copies of one flit until its receiver retrains once
+// Five bad copies are not always enough, because a copy that arrives while an earlier retry
+// still waits for its acknowledge is only counted. Up to ten are asked for, and the rest are
+// cancelled at the request.
 task automatic soak_retrain(input int receiver);
   int seq;
   int waited = 0;
   seq = receiver ? int'(u_ref_a.wr_ptr) + 2 : int'(u_ref_b.wr_ptr) + 2;
   seq &= 255;
-  $display("[cycle %0d] soak: corrupt five copies of flit %0d to end %s", cycle, seq,
+  $display("[cycle %0d] soak: corrupt copies of flit %0d to end %s until it retrains", cycle, seq,
            end_name(receiver));
-  if (receiver) u_chan_ab.corrupt_seq_copies(seq, 5);
-  else u_chan_ba.corrupt_seq_copies(seq, 5);
+  if (receiver) u_chan_ab.corrupt_seq_copies(seq, 10);
+  else u_chan_ba.corrupt_seq_copies(seq, 10);
   while (!(receiver ? u_b.phy_retrain_req : u_a.phy_retrain_req) && waited < 50_000) begin
     @(posedge clk);
     waited++;
@@ -59,7 +62,7 @@ task automatic soak_retrain(input int receiver);
   u_chan_ab.cancel_seq_requests();
   u_chan_ba.cancel_seq_requests();
   expect_that(waited < 50_000, $sformatf(
-              "end %s did not retrain after five bad copies of flit %0d", end_name(receiver), seq));
+              "end %s did not retrain after ten bad copies of flit %0d", end_name(receiver), seq));
   $display("[cycle %0d] soak: end %s retrains", cycle, end_name(receiver));
   soak_note_disturbance();
   soak_retrains_at[receiver]++;
