@@ -28,6 +28,46 @@ Expected behaviour comes from the specification, never from the RTL:
 The replay buffer also has a bench of its own (``dv/unit/rbuf``), run at the
 released size and at ``SEQ_W = 4``, ``WINDOW = 4``.
 
+PHY model
+---------
+
+The PHY model answers every retrain request with one ``phy_retrain_done``
+pulse, a number of cycles after the cycle in which ``phy_retrain_req`` rises.
+At an answer delay of 0 the pulse comes in that same cycle, through a
+combinational path from the request in the model, and at 1 it comes in the
+next cycle. The delay is the model's ``retrain_cycles``, 200 unless
+``+RETRAIN_CYCLES`` or the test sets it, and every test except the soak uses
+that one delay for every retrain. No test answers later than
+``retrain_cycles``, so it is also the largest delay of a run.
+
+While an answer is two or more cycles away, the model holds the peer's
+``phy_link_up`` low and both channels discard the beats in flight, from the
+cycle after the request rises to the cycle before the answer. At delays 0 and
+1 the answer comes before the model's registered link status can change. The
+peer's link then stays up, no beat is discarded, and the peer learns of the
+retrain only from the ``phase`` 0 init flits of the end that retrained.
+
+The soak draws the delay of each retrain on its own, as below, with
+``retrain_cycles`` at 200. The weight on 0 and 1 is there because only these
+delays keep the peer's link up, and only 0 takes the retraining end out of
+retrain on a low request, the path on which the proofs found a hang.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer delay
+     - Chance
+     - Peer's ``phy_link_up`` and beats in flight
+   * - 0
+     - 1 in 4
+     - up, kept
+   * - 1
+     - 1 in 4
+     - up, kept
+   * - 2 to ``retrain_cycles``, uniform
+     - 1 in 2
+     - low and discarded for one cycle less than the delay
+
 Running the checks
 ------------------
 
@@ -185,6 +225,10 @@ Features
      - ``a_link_down``, ``a_retrain_exit``, ``a_drain_first``
      - ``c_*_to_down``, ``c_retrain_to_init``, ``c_tx_cut_flit``,
        ``c_tx_drain_new``
+   * - Retrain answered in the cycle in which the request rises
+     - ``err_retrain_first_cycle``, the soak
+     - ``a_retrain_from``, ``a_retrain_held``, ``a_retrain_release``
+     - ``c_retrain_first_cycle``
    * - SEC-DED on the replay buffer
      - ``err_ecc_single``, ``err_ecc_double``, the replay buffer bench
      - ``a_read_stopped``, ``a_poison_last``, ``a_poison_sent``
@@ -600,6 +644,80 @@ the requested number, is the one acknowledge A sends.
 7 cycles after the bad copy and six second requests 401 to 404 cycles after a
 lost one.
 
+Retrain answered in the request's first cycle
+---------------------------------------------
+
+``err_retrain_first_cycle`` sets the PHY model's answer delay to 0, so every
+retrain request is answered in the cycle in which it rises. After 70 flits each
+way have settled, both agents send 3,000 flits at full rate, with a retry
+timeout of 200 cycles. In four rounds, 400 cycles apart, the channel damages
+five copies of one flit to B, then to A, B and A again, so that the receiver
+asks four times and retrains. The test fails unless:
+
+- each retrain is the receiver's, the only one of its round, and answered in
+  its first cycle;
+- both ends send init flits again and are active within 50,000 cycles of the
+  request;
+- all 3,070 flits are delivered each way, and each end counts exactly two
+  retrains in ``CNT_RETRAIN``;
+- neither end declares fatal, and both ends are active at the end.
+
+The scoreboard and the reference model check, as in every test, that each flit
+is delivered once, in order and intact.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Channel each way
+     - PHY stall
+     - Cycles to both ends active, from two cycles after the request
+     - Result
+   * - 157
+     - 64 cycles
+     - pattern
+     - 230, 228, 235, 234
+     - pass
+   * - 158
+     - 9 cycles
+     - random
+     - 64, 60, 61, 62
+     - pass
+
+Its first run failed at the first retrain on ``a_retrain_exit`` of
+``tlr_init_sva``, which expected an end in retrain to stay there while no
+answer came, even with the request low. That was the behaviour before the
+retrain exit was repaired, and the specification now has the link leave retrain
+when it sees the request low (section *Link states*). Once the answer has come
+in the request's first cycle, the request is low in the next cycle, so the
+assertion now applies only while the request stands. With the assertion's stop
+turned off (``+verilator+error+limit+1000``), seed 157 had passed every other
+check before the assertion was changed, and it failed the old assertion once in
+each round.
+
+The test was also run on a copy of the repository with a deliberate test bug,
+never in the product: the retrain exit of ``tlr_init`` reverted to leave
+retrain on ``phy_retrain_done`` only (``if (phy_retrain_done) begin``). The
+end that retrained then stays in retrain with its request low and sends
+nothing, and the reference model takes it as fatal without a cause 32 cycles
+after the answer. No assertion fires, and the cycle watchdog is not reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Seed
+     - Result
+   * - Retrain exit on ``phy_retrain_done`` only
+     - 157
+     - fails in cycle 2325: ``ref_b`` takes end B as fatal from cycle 2294
+       (``m_phy_tx`` idle with the link up) with no cause, after the answer
+       in cycle 2293 of the first round
+   * - Retrain exit on ``phy_retrain_done`` only
+     - 158
+     - fails in cycle 1723: the same check, end B fatal from cycle 1692 after
+       the answer in cycle 1691
+
 Single-cycle corners
 --------------------
 
@@ -834,13 +952,25 @@ Random soak
 Each ``soak`` seed draws its own channel delay per direction (2 to 100
 cycles, or 64 both ways where the list says so), its error mix (bit flips,
 bursts and dropped flits), forced retrains, link drops, single-bit stored-word
-upsets, a PHY stall mode and packer gaps, and prints what it drew. It sends
+upsets, a PHY stall mode and packer gaps, and prints what it drew. The PHY
+model draws the answer delay of every retrain (see `PHY model`_) and prints it
+when the retrain starts. It sends
 20,000 to 24,000 flits each way, every one checked by the reference model and
 the scoreboard and every CRC by zlib. Double-bit upsets and fatal escalation
 are left to the directed tests. The recovery target is checked on the seeds at
 64 cycles each way. ``soak_fill`` sends 100,000 flits each way at one flit
 error in 1,000 and a 64-cycle channel, and checks the fill target per
-direction.
+direction. In ``soak_fill`` the PHY model answers every retrain after 200
+cycles, as in the other tests.
+
+A forced retrain damages every copy of one flit to the receiver, up to ten,
+until the receiver raises ``phy_retrain_req``, and the copies not yet damaged
+are then cancelled. Five copies are enough on a clean channel. When the first
+one arrives while an earlier retry still waits for its retry acknowledge, the
+receiver only counts it, as the specification requires, and a sixth is needed.
+Seed 1014 met this case in its first run with the drawn answer delays (a
+random error on flit 201 just before the damaged flit 226), when the soak still
+damaged exactly five copies, and failed because end B did not retrain.
 
 .. list-table::
    :header-rows: 1
@@ -848,134 +978,160 @@ direction.
    * - Seed
      - Delays A to B, B to A
      - Retrains, drops, upsets
+     - Retrain answer delays (cycles)
      - PHY stalls, packer
      - Flits each way
      - Worst recovery (samples)
    * - 1001
      - 85, 16
      - 2, 0, 2
-     - none, gaps up to 12
-     - 20,000
-     - 134 (61)
+     - 0, 196
+     - none, always offering
+     - 21,000
+     - 134 (70)
    * - 1002
      - 64, 64
      - 1, 0, 1
-     - random, gaps up to 11
+     - 46
+     - random, gaps up to 12
      - 21,000
-     - 165 (45)
+     - 161 (54)
    * - 1003
      - 80, 3
      - 2, 0, 1
-     - pattern, gaps up to 10
-     - 24,000
-     - 117 (56)
+     - 85, 28
+     - random, always offering
+     - 23,000
+     - 115 (65)
    * - 1004
      - 72, 53
      - 1, 2, 1
-     - burst, gaps up to 14
-     - 20,000
-     - 170 (40)
+     - 1
+     - burst, gaps up to 16
+     - 24,000
+     - 175 (59)
    * - 1005
      - 64, 64
      - 1, 2, 0
-     - pattern, always offering
-     - 22,000
-     - 160 (32)
+     - 1
+     - pattern, gaps up to 16
+     - 21,000
+     - 156 (31)
    * - 1006
      - 53, 91
      - 0, 2, 1
-     - pattern, gaps up to 9
-     - 20,000
-     - 176 (39)
+     - none
+     - pattern, gaps up to 12
+     - 24,000
+     - 176 (47)
    * - 1007
      - 27, 73
      - 1, 0, 1
-     - none, always offering
-     - 24,000
-     - 130 (23)
+     - 0
+     - burst, gaps up to 9
+     - 21,000
+     - 138 (23)
    * - 1008
      - 64, 64
      - 2, 1, 4
-     - none, gaps up to 5
-     - 22,000
-     - 158 (10)
+     - 1, 108
+     - none, gaps up to 14
+     - 23,000
+     - 158 (8)
    * - 1009
      - 61, 58
      - 1, 1, 1
-     - burst, gaps up to 10
+     - 6
+     - none, always offering
      - 24,000
-     - 161 (31)
+     - 150 (49)
    * - 1010
      - 20, 92
      - 2, 0, 1
-     - burst, always offering
-     - 24,000
-     - 153 (52)
+     - 105, 0
+     - pattern, gaps up to 2
+     - 22,000
+     - 147 (36)
    * - 1011
      - 64, 64
      - 2, 2, 0
-     - pattern, gaps up to 5
-     - 20,000
-     - 156 (26)
+     - 1, 1
+     - random, gaps up to 9
+     - 22,000
+     - 160 (21)
    * - 1012
      - 6, 24
      - 2, 2, 3
-     - none, always offering
-     - 24,000
-     - 62 (25)
+     - 0, 75
+     - random, gaps up to 9
+     - 23,000
+     - 67 (22)
    * - 1013
      - 82, 93
      - 2, 2, 4
-     - none, gaps up to 3
-     - 23,000
-     - 206 (50)
+     - 1, 41
+     - random, gaps up to 12
+     - 20,000
+     - 208 (43)
    * - 1014
      - 64, 64
      - 2, 2, 1
-     - pattern, always offering
-     - 21,000
-     - 156 (51)
+     - 190, 0
+     - none, gaps up to 1
+     - 24,000
+     - 154 (48)
    * - 1015
      - 86, 44
      - 1, 0, 2
+     - 1
      - random, always offering
-     - 20,000
-     - 166 (39)
+     - 24,000
+     - 166 (48)
    * - 1016
      - 72, 68
      - 2, 2, 3
-     - none, gaps up to 2
-     - 24,000
-     - 170 (46)
+     - 148, 0
+     - pattern, always offering
+     - 23,000
+     - 172 (38)
    * - 1017
      - 64, 64
      - 0, 1, 0
-     - random, gaps up to 4
+     - none
+     - pattern, always offering
      - 20,000
-     - 162 (24)
+     - 164 (24)
    * - 1018
      - 54, 45
      - 1, 1, 4
-     - none, gaps up to 6
-     - 20,000
-     - 130 (49)
+     - 160
+     - random, gaps up to 7
+     - 22,000
+     - 132 (55)
    * - 1019
      - 41, 37
      - 1, 1, 2
-     - burst, gaps up to 10
-     - 23,000
-     - 119 (48)
+     - 159
+     - none, gaps up to 4
+     - 22,000
+     - 106 (40)
    * - 1020
      - 64, 64
      - 1, 2, 4
-     - none, gaps up to 16
-     - 22,000
-     - 158 (33)
+     - 0
+     - pattern, gaps up to 13
+     - 24,000
+     - 160 (38)
 
 The recovery figures of seeds with a channel longer than 64 cycles are above
 168 cycles, as two channel delays plus 40 cycles allow, and are not checked
-against the target. The recovery column is from the ``make test`` run of ``.ci/run`` on this
-repository.
+against the target. The table is from one ``make test`` run on two jobs with
+the drawn answer delays, not from ``.ci/run``. The answer column leaves out the
+request that the model can see in the first cycle of a run, from the random
+initial value of ``phy_retrain_req`` before reset, which it answers like any
+other. Seven seeds answered a retrain in the request's first cycle, and six
+in its second. The seeds at 64 cycles each way and ``soak_fill`` recovered
+from 545 single errors in at most 164 cycles (seed 1017).
 
 Cover points
 ------------
@@ -1430,6 +1586,15 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
      - A retry request reaches an end whose window spans the sequence wrap
      - 249
      - ``err_retry_across_wrap`` and 13 other runs
+   * - ``c_retrain_first_cycle``
+     - ``tlr_pair_cover``
+     - A retrain request answered in the cycle in which it rises
+     - 15
+     - ``err_retrain_first_cycle`` (4 in each seed) and seven ``soak`` seeds
+
+The hits of ``c_retrain_first_cycle`` come from a later ``make test`` run on two
+jobs with ``scripts/coverage.sh`` after it, in which all 88 cover points were
+hit and line and branch coverage of ``rtl/`` were 646 of 646 and 312 of 312.
 
 Code coverage
 -------------
