@@ -42,16 +42,19 @@ task automatic soak_wait_active(input string what);
                                               what));
 endtask
 
-// Corrupt five copies of one flit so that its receiver retrains once
+// Corrupt copies of one flit until its receiver retrains once
+// Five bad copies are not always enough, because a copy that arrives while an earlier retry
+// still waits for its acknowledge is only counted. Up to ten are asked for, and the rest are
+// cancelled at the request.
 task automatic soak_retrain(input int receiver);
   int seq;
   int waited = 0;
   seq = receiver ? int'(u_ref_a.wr_ptr) + 2 : int'(u_ref_b.wr_ptr) + 2;
   seq &= 255;
-  $display("[cycle %0d] soak: corrupt five copies of flit %0d to end %s", cycle, seq,
+  $display("[cycle %0d] soak: corrupt copies of flit %0d to end %s until it retrains", cycle, seq,
            end_name(receiver));
-  if (receiver) u_chan_ab.corrupt_seq_copies(seq, 5);
-  else u_chan_ba.corrupt_seq_copies(seq, 5);
+  if (receiver) u_chan_ab.corrupt_seq_copies(seq, 10);
+  else u_chan_ba.corrupt_seq_copies(seq, 10);
   while (!(receiver ? u_b.phy_retrain_req : u_a.phy_retrain_req) && waited < 50_000) begin
     @(posedge clk);
     waited++;
@@ -59,7 +62,7 @@ task automatic soak_retrain(input int receiver);
   u_chan_ab.cancel_seq_requests();
   u_chan_ba.cancel_seq_requests();
   expect_that(waited < 50_000, $sformatf(
-              "end %s did not retrain after five bad copies of flit %0d", end_name(receiver), seq));
+              "end %s did not retrain after ten bad copies of flit %0d", end_name(receiver), seq));
   $display("[cycle %0d] soak: end %s retrains", cycle, end_name(receiver));
   soak_note_disturbance();
   soak_retrains_at[receiver]++;
@@ -158,6 +161,9 @@ task automatic test_soak();
   soak_drops = $urandom_range(2);
   soak_upsets = $urandom_range(4);
 
+  // Draw every retrain answer delay from 0 up to retrain_cycles
+  u_phy.random_answers();
+
   // Keep burst stalls off the 64-cycle seeds, whose recovery is held to the target
   if (!$test$plusargs("PHY_STALL")) u_phy.stall_mode = $urandom_range(at_64 ? 2 : 3);
   offer_always = $urandom_range(2) == 0;
@@ -177,6 +183,7 @@ task automatic test_soak();
            u_chan_ba.burst_ppm, u_chan_ba.drop_ppm);
   $display("soak: %0d forced retrains, %0d link drops, %0d stored bit upsets", soak_retrains,
            soak_drops, soak_upsets);
+  $display("soak: retrain answers 0 to %0d cycles after the request rises", u_phy.retrain_cycles);
   $display("soak: PHY stall %s, packer %s, %0d flits each way",
            soak_stall_names[u_phy.stall_mode], offer_always ? "always offering" : $sformatf(
            "gaps up to %0d cycles", max_gap), flits);
@@ -210,8 +217,9 @@ task automatic test_soak();
                 "end %s corrected no word after %0d upsets", end_name(e), soak_upsets_at[e]));
     reg_expect(e, ADDR_CNT_ECC_UNCORR, 32'hFFFF_FFFF, 0, "no uncorrectable word");
     reg_read(e, ADDR_CNT_RETRAIN, value);
-    $display("soak: end %s retrained %0d times, %0d forced", end_name(e), value,
-             soak_retrains_at[e]);
+    $display("soak: end %s retrained %0d times, %0d forced, %0d answered in the first cycle",
+             end_name(e), value, soak_retrains_at[e],
+             e ? u_phy.first_answers_b : u_phy.first_answers_a);
     expect_that(value >= soak_retrains_at[e], $sformatf(
                 "end %s counted %0d retrains for %0d forced", end_name(e), value,
                 soak_retrains_at[e]));
