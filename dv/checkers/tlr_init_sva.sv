@@ -187,6 +187,11 @@ module tlr_init_sva #(
       in_retrain && phy_link_up && phy_retrain_req && !phy_retrain_done && !fatal_input
       |=> in_retrain);
 
+  // Leave retrain in the cycle after the request is seen low
+  a_retrain_leave :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      in_retrain && phy_link_up && !phy_retrain_req && !fatal_input && !peer_reset |=> in_init);
+
   a_link_down :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
       !in_fatal && !phy_link_up && !fatal_input && !peer_reset |=> in_down);
