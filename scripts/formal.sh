@@ -30,6 +30,7 @@ case "$set_name" in
       "pair_reach   tlr_fv_pair.sby  reach      P1 deliveries at both ends"
       "pair_recovery tlr_fv_pair.sby reach      P1 delivery after a retry that succeeded"
       "mark_prove   tlr_fv_mark.sby  induction  P1 exactly once and in order, with no depth bound"
+      "mark_prove_ba tlr_fv_mark.sby induction  P1 from B to A, exactly once and in order, with no depth bound"
       "deep_p7_answer tlr_fv_deep.sby bounded   P7 link leaves retrain when the PHY answers a request at once"
     )
     ;;
