@@ -1,0 +1,97 @@
+// Control invariants of one end
+
+module tlr_fv_control #(
+    parameter [15:0] HOLDOFF_RESET = 16'd0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Link state and PHY
+    input wire [2:0] link_state,
+    input wire       retrain_req,
+
+    // Programmed values
+    input wire [15:0] retry_timeout,
+    input wire [19:0] init_timeout,
+
+    // Retry machine
+    input wire        retry_open,
+    input wire        retry_pending,
+    input wire        ack_seen,
+    input wire [ 2:0] tries,
+    input wire [ 1:0] retrains,
+    input wire        retry_timer_run,
+    input wire [15:0] retry_timer,
+    input wire        halt,
+    input wire        lrsm_fatal,
+
+    // Init exchange and hold-off
+    input wire        init_fresh,
+    input wire        init_phase,
+    input wire [19:0] init_timer,
+    input wire [15:0] holdoff_count,
+    input wire        holdoff
+);
+
+  localparam [2:0] LINK_DOWN = 3'd0;
+  localparam [2:0] LINK_INIT = 3'd1;
+  localparam [2:0] LINK_RETRAIN = 3'd3;
+  localparam [2:0] LINK_FATAL = 3'd4;
+
+  // Note a retrain state whose request has already fallen
+  reg stale_reg;
+
+  always @(posedge clk) stale_reg <= rst_n && link_state == LINK_RETRAIN && !retrain_req;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Retry counts and timer
+      i_tries : assert (tries <= 3'd4);
+      i_retrains : assert (retrains <= 2'd2);
+      if (retry_timer_run) i_retry_timer : assert (retry_timer <= retry_timeout && retry_open);
+      if (!retry_open) i_retry_closed : assert (tries == 3'd0 && !ack_seen && !retry_pending);
+      if (retry_pending) i_retry_pending : assert (tries < 3'd4 && !retry_timer_run);
+      if (halt) i_halt : assert (link_state == LINK_FATAL || lrsm_fatal);
+
+      // Init timer and hold-off
+      i_init_timer : assert (init_timer < init_timeout);
+      i_holdoff_count : assert (holdoff_count <= HOLDOFF_RESET);
+      if (holdoff_count != 16'd0) i_holdoff_flag : assert (holdoff);
+      if (holdoff && link_state != LINK_FATAL) begin
+        i_holdoff_state : assert ((link_state == LINK_DOWN || link_state == LINK_INIT) &&
+            init_fresh && !init_phase && init_timer == 20'd0);
+        i_holdoff_retry : assert (!retry_open && !retry_pending && !retry_timer_run &&
+            !retrain_req && tries == 3'd0 && retrains == 2'd0 && !halt);
+      end
+
+      // Retrain state and request
+      i_retrain_stale : assert (!(stale_reg && link_state == LINK_RETRAIN && !retrain_req));
+    end
+  end
+
+endmodule
+
+bind tlr_top tlr_fv_control #(
+    .HOLDOFF_RESET(HOLDOFF_RESET)
+) u_control (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .link_state     (link_state),
+    .retrain_req    (phy_retrain_req),
+    .retry_timeout  (retry_timeout),
+    .init_timeout   (init_timeout),
+    .retry_open     (u_lrsm.open_reg),
+    .retry_pending  (u_lrsm.pending_reg),
+    .ack_seen       (u_lrsm.ack_seen_reg),
+    .tries          (u_lrsm.tries_reg),
+    .retrains       (u_lrsm.retrains_reg),
+    .retry_timer_run(u_lrsm.timer_run_reg),
+    .retry_timer    (u_lrsm.timer_reg),
+    .halt           (u_lrsm.halt_reg),
+    .lrsm_fatal     (u_lrsm.fatal_reg),
+    .init_fresh     (u_init.fresh_reg),
+    .init_phase     (u_init.phase_reg),
+    .init_timer     (u_init.timer_reg),
+    .holdoff_count  (u_init.holdoff_count_reg),
+    .holdoff        (u_init.holdoff_reg)
+);
