@@ -31,6 +31,8 @@ case "$set_name" in
       "pair_recovery tlr_fv_pair.sby reach      P1 delivery after a retry that succeeded"
       "mark_prove   tlr_fv_mark.sby  induction  P1 exactly once and in order, with no depth bound"
       "mark_prove_ba tlr_fv_mark.sby induction  P1 from B to A, exactly once and in order, with no depth bound"
+      "mark_control tlr_fv_mark.sby  induction  P7 part one, control and flow invariants of both ends at the P7 settings"
+      "response_reach tlr_fv_response.sby reach P7 part two starts with an end in retrain and a flit owed, and delivers"
       "deep_p7_answer tlr_fv_deep.sby bounded   P7 link leaves retrain when the PHY answers a request at once"
     )
     ;;

@@ -1,5 +1,6 @@
 [tasks]
 bmc
+merged
 pdr
 reach
 
@@ -7,6 +8,9 @@ reach
 bmc: mode bmc
 bmc: depth 110
 bmc: timeout 3600
+merged: mode bmc
+merged: depth 110
+merged: timeout 3600
 pdr: mode prove
 pdr: timeout 3600
 reach: mode bmc
@@ -16,6 +20,7 @@ reach: expect fail
 
 [engines]
 bmc: abc bmc3 -c
+merged: abc scorr; dc2; bmc3 -c
 pdr: abc pdr
 reach: abc bmc3 -c
 
@@ -32,6 +37,8 @@ opt -fast -keepdc
 # Assume what the control task proves, in every cycle
 bmc: chformal -remove c:w_* c:*.w_*
 bmc: chformal -assert2assume c:* c:*p7_response_* %d
+merged: chformal -remove c:w_* c:*.w_*
+merged: chformal -assert2assume c:* c:*p7_response_* %d
 pdr: chformal -remove c:w_* c:*.w_*
 pdr: chformal -assert2assume c:* c:*p7_response_* %d
 reach: chformal -remove c:*p7_response_*
