@@ -30,7 +30,12 @@ module tlr_fv_control #(
     input wire        init_phase,
     input wire [19:0] init_timer,
     input wire [15:0] holdoff_count,
-    input wire        holdoff
+    input wire        holdoff,
+
+    // Transmit head and output
+    input wire head_inject,
+    input wire head_poison,
+    input wire out_poison
 );
 
   localparam [2:0] LINK_DOWN = 3'd0;
@@ -64,6 +69,9 @@ module tlr_fv_control #(
             !retrain_req && tries == 3'd0 && retrains == 2'd0 && !halt);
       end
 
+      // No injected or poisoned flit on its way
+      i_tx_clean : assert (!head_inject && !head_poison && !out_poison);
+
       // Retrain state and request
       i_retrain_stale : assert (!(stale_reg && link_state == LINK_RETRAIN && !retrain_req));
     end
@@ -93,5 +101,8 @@ bind tlr_top tlr_fv_control #(
     .init_phase     (u_init.phase_reg),
     .init_timer     (u_init.timer_reg),
     .holdoff_count  (u_init.holdoff_count_reg),
-    .holdoff        (u_init.holdoff_reg)
+    .holdoff        (u_init.holdoff_reg),
+    .head_inject    (u_tx.head_inject_reg),
+    .head_poison    (u_tx.head_poison_reg),
+    .out_poison     (u_tx.out_poison_reg)
 );

@@ -338,16 +338,19 @@ module tlr_fv_mark_flow #(
     end
   endgenerate
 
-  // Check the buffer words
+  // Check the buffer words, and that every number in the window has its word
   genvar word;
   generate
     for (word = 0; word < 4; word = word + 1) begin : g_word
       wire [39:0] data = near_ram[word];
+      wire [SEQ_W-1:0] offset = {2'd0, word[1:0] - near_ack[1:0]};
+      wire live = offset < near_wr - near_ack;
 
       always @(posedge clk) begin
         if (rst_n && !fatal) begin
           i_word : assert (data == 40'd0 || (word_ok(data) && data[5:4] == word &&
               near_wr - 4'd1 - data[7:4] < 4'd4));
+          if (live) i_word_live : assert (data != 40'd0 && data[7:4] == near_ack + offset);
         end
       end
     end
