@@ -71,8 +71,8 @@ Properties
    * - P1. The far end delivers the near end's accepted flits exactly once and
        in order, unless an end is fatal.
      - marked-flit, pair, and deep
-     - induction (A to B), bounded at depth 36 (pair), bounded at depth 60
-       (deep)
+     - induction (A to B and B to A), bounded at depth 36 (pair), bounded at
+       depth 60 (deep)
      - ``a_p1_order``
    * - P2. Nothing leaves on ``m_rx`` before its CRC and sequence checks pass.
      - receive
@@ -99,9 +99,10 @@ Properties
    * - P7. Once the channel is quiet, after a failing period of any length, the
        oldest flit owed to each end is delivered within 80 cycles (100 with the
        shorter timeouts of the P7 tasks), or an end is fatal.
-     - deep
+     - deep, marked-flit and response
      - not proven (``deep_p7`` at depth 212 did not finish, see Deadlock
-       freedom)
+       freedom; of the two-part proof the invariants are proved by induction
+       and the response part did not finish, see P7 in two parts)
      - none
 
 P1 checks a tag that each accepted flit carries in byte 4, so a lost,
@@ -211,7 +212,9 @@ Deadlock freedom
 ~~~~~~~~~~~~~~~~
 
 P7 states deadlock freedom as a response that holds however long the channel
-failed. In the deep harness the channel can drop or corrupt any flit in either
+failed. This section covers the bounded P7 tasks of the deep harness, and P7
+in two parts below covers a proof split into invariants and a response from
+any state that meets them. In the deep harness the channel can drop or corrupt any flit in either
 direction, the PHY can stall either end and ``phy_retrain_done`` can come late,
 from the first cycle after reset. Faults can therefore hit the first init
 exchange. The channel turns quiet for good in a cycle that the solver chooses,
@@ -371,6 +374,174 @@ set number of flits, so every trace that they find is also a trace of
 
 The tasks ``early`` and ``pdr`` of ``tlr_fv_deep.sby`` are earlier attempts
 at P7 (see Results). They are not part of any task set.
+
+P7 in two parts
+~~~~~~~~~~~~~~~
+
+A single bounded run cannot hold a failing period of any length followed by
+the whole response bound, so P7 is split in two. The first part proves
+invariants that every state reached from reset meets, whatever the channel
+did. The second part starts from any state that meets them, keeps the channel
+quiet and checks the response. Every state in which the channel turns quiet
+for good is reached from reset, so it meets the invariants, and the two parts
+together would give P7 for a failing period of any length. Both parts use the
+settings of the P7 tasks: ``RETRY_TIMEOUT`` 8, ``INIT_TIMEOUT`` 28, a hold-off
+of 16 cycles and a response bound of 100.
+
+The first part is the task ``mark_control`` (task ``control`` of
+``tlr_fv_mark.sby``). It runs the marked-flit harness with both directions
+followed (``MARK_AB`` and ``MARK_BA`` set), the settings above and
+``CONTROL`` set, which binds ``tlr_fv_control`` to both ``tlr_top``
+instances. Faults of every kind are allowed from reset, the PHY answers a
+retrain in any cycle of the request, its first included, and both packers
+offer. The task closes by k-induction at depth 4 with bitwuzla.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - What it holds
+   * - ``i_tries``, ``i_retrains``
+     - At most 4 tries and 2 retrains are counted.
+   * - ``i_retry_timer``
+     - A running retry timer is at most ``RETRY_TIMEOUT`` and has a retry
+       open.
+   * - ``i_retry_closed``, ``i_retry_pending``
+     - With no retry open, the try count is 0 and no acknowledge or request
+       is pending. A pending request has a try left and no running timer.
+   * - ``i_halt``
+     - A halted retry machine has turned the link fatal or does so in the
+       next cycle.
+   * - ``i_init_timer``
+     - The init timer is below ``INIT_TIMEOUT``.
+   * - ``i_holdoff_count``, ``i_holdoff_flag``, ``i_holdoff_pair``
+     - The hold-off count is at most 16, raises its flag, and is the same at
+       both ends.
+   * - ``i_holdoff_state``, ``i_holdoff_retry``
+     - During the hold-off a link that is not fatal is down or in a fresh
+       init exchange in phase 0 with its timer at 0, and its retry machine is
+       idle.
+   * - ``i_apb_holdoff``
+     - While the APB set-up runs, the hold-off count and the set-up step
+       add up to 16, so no timer runs while the timeout registers change.
+   * - ``i_retrain_stale``
+     - An end whose retrain request has fallen leaves the retrain state after
+       one cycle.
+   * - ``i_tx_clean``
+     - No injected or poisoned flit is in the transmit head or output stage.
+   * - ``i_*`` of ``tlr_fv_mark_flow`` and ``tlr_fv_mark_end``
+     - The flow invariants of P1 by induction for both directions at once,
+       which cover the SRAM, FIFO and receive-hold contents, the windows and
+       the acknowledges in flight. ``i_word_live`` requires the buffer word of
+       every number in the window to hold that number.
+
+The second part is ``tlr_fv_response.sby``. It runs the same harness with
+``RESPONSE`` set as well, under these conditions:
+
+- There is no reset. Every register of the ends, the channel and the harness
+  starts free, because the script turns each register without an initial
+  value into a free one (``formalff -ff2anyinit``) before any optimisation.
+  Only the response counters, the stall count, the flags that time the PHY's
+  retrain answer and the witness flags start at 0.
+- Every assertion that ``mark_control`` proves is assumed in every cycle. This
+  is sound, because every state of a trace that starts in a reachable state is
+  itself reachable. Nothing else is assumed of the state.
+- The channel drops and corrupts nothing. A flit whose first beat was sent
+  before the start keeps the fate that the channel gave it.
+- The PHYs may stall for at most 4 cycles in all, and the response counters
+  do not count a cycle in which either PHY stalls. With longer stalls no bound
+  can hold, because a stalled end with no retry open waits without a timeout.
+- The PHY answers a retrain request in its first or its second cycle, as the
+  solver chooses. The bound of 100 was counted with an answer in the second
+  cycle, so it is not raised.
+- Both packers offer freely, and both marks stay free.
+
+For each direction a counter holds the number of cycles for which the oldest
+flit owed has waited, taken from the owed count of ``tlr_fv_mark_flow``. It
+clears on a delivery or when nothing is owed. ``p7_response_ab`` and
+``p7_response_ba`` assert that it stays below 100 while neither end is fatal.
+A depth of 105 is enough for a response of any length. A wait that reaches
+100 in a longer trace began at most 104 cycles earlier (100 counted cycles and
+at most 4 stall cycles), in a state that meets the invariants, and a run
+started from that state with its counters at 0 counts the same wait. The
+depth of 110 leaves 5 cycles of margin.
+
+The reach task ``response_reach`` starts with an end in the retrain state and
+a flit owed from A to B, and finds B delivering once both ends are active
+again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Depth
+     - Result
+     - Wall time (s)
+   * - ``mark_control``
+     - induction
+     - 4
+     - PASS
+     - 151
+   * - ``response_reach``
+     - reach
+     - 80
+     - REACHED (step 12)
+     - 95
+   * - ``response_bmc`` (``abc bmc3 -c``)
+     - bounded
+     - 110
+     - RESPONSE_BMC_RESULT
+     - RESPONSE_BMC_TIME
+
+The times are single runs with ``sby -f`` on this state, beside up to two
+other proofs of their own and other SymbiYosys runs, at a load average of
+about 15 on the machine's 8 cores.
+
+Two earlier runs of the response task, with the invariants before
+``i_word_live`` and ``i_tx_clean`` were added, each failed ``p7_response_ab``
+at step 101. Both started from a state that no reset trace reaches: end A's
+window held a number whose buffer word had never been written, so every
+replay of that number reached B as a flit of unknown type and B asked again
+until it retrained. ``abc bmc3 -c`` took 2,206 s to find it and
+``abc scorr; dc2; bmc3 -c`` took 2,328 s, so merging registers from a free
+start does not pay. A run of ``abc pdr`` with the same assumptions was stopped
+after about 40 minutes, stuck in frame 12, without a result.
+
+``mark_control`` and ``response_reach`` run in CI. RESPONSE_SET_TEXT
+
+Both parts share the abstractions of the marked-flit harness: the constant
+CRC, the pass-through SEC-DED units, the 16-word SRAM model, payloads that are
+zero apart from the mark, a channel with no delay, one reset at the start, and
+no APB access after the set-up, so no link reset and no injection. In the
+first part the registers without a reset start at zero, as in the other
+harnesses. They cover
+only the settings above, not the pair harness's timeouts or the defaults. The
+second part leaves out stalls beyond its budget of 4 cycles and a retrain
+answer later than the request's second cycle, and a PHY that drops
+``phy_link_up``.
+
+Two deliberate test bugs were applied, each to a copy of the repository, to
+check that the two-part proof can fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Result
+   * - ``tlr_init`` leaves the retrain state only on ``phy_retrain_done``, as
+       before the retrain-exit repair
+     - ``mark_control`` fails: the induction step at depth 4 fails at
+       ``u_ends.u_a.u_control.i_retrain_stale`` (83 s). ``deep_p7_answer``
+       shows the hang that this allows.
+   * - ``tlr_lrsm`` does not reload the retry timer when the init replay
+       reopens a retry at activation
+     - ``mark_control`` fails: the induction step at depth 4 fails at
+       ``u_ends.u_b.u_control.i_retry_timer`` (68 s).
+
+Both failures are in the first part and come from the induction step, so they
+show that the invariants no longer close, not a trace from reset. The second
+part was not run on either copy.
 
 Environment and abstractions
 ----------------------------
@@ -667,24 +838,58 @@ The marked-flit harness proves P1 without a depth bound. It holds the pair
 harness's ends, channel, reset and APB set-up with the quiet harness's CRC, ECC
 and SRAM models, both packers offering and every fault allowed from reset.
 
-The free input ``mark_now`` marks one of A's flits by bit 32 when its first
+The free input ``mark_now_a`` marks one of A's flits by bit 32 when its first
 beat is accepted. Unless an end is fatal, B's ``m_rx`` must deliver the mark
 once, right after the flits then owed to B, and no flit that is not owed. The
 mark can fall on any flit, so every flit arrives once and in order.
+``mark_now_b`` does the same for B's flits and A's ``m_rx``.
 
-The task ``mark_prove`` closes by k-induction at depth 4 with the assertions
-named ``i_*``, which count the owed flits and follow the mark. Each copy of one of
-A's protocol flits has a number from 6 below B's expected number to 1 below A's
-write pointer, at most 5 behind earlier copies, and bit 32 only if it is the
-mark. B's acknowledges in flight stay in order and behind its expected number.
+The checks of one direction are held in ``tlr_fv_mark_flow``. Its parameter
+``DIR`` picks the sending and the receiving end (0 follows A's flits to B, 1
+follows B's flits to A), and the harness parameters ``MARK_AB`` and
+``MARK_BA`` choose which directions are followed. A packer whose direction is
+not followed sends zero payloads.
+
+Each task closes by k-induction at depth 4 with the assertions named ``i_*``,
+which count the owed flits and follow the mark. Each copy of one of the sending
+end's protocol flits has a number from 6 below the receiving end's expected
+number to 1 below the sender's write pointer, at most 5 behind earlier copies,
+and bit 32 only if it is the mark. The receiving end's acknowledges in flight
+stay in order and behind its expected number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Direction
+     - Depth
+     - Result
+     - Wall time (s)
+   * - ``mark_prove``
+     - A to B
+     - 4 (induction)
+     - PASS
+     - 105
+   * - ``mark_prove_ba``
+     - B to A
+     - 4 (induction)
+     - PASS
+     - 52
+   * - ``mark_reach``
+     - A to B
+     - 128
+     - REACHED (step 124)
+     - 316
+
+The times are single runs with ``sby -f`` on this state, beside up to two
+other proofs of their own and other SymbiYosys runs on the machine, at a load
+average of about 15 on its 8 cores. Both induction tasks run in CI.
 
 Under assumptions of its own (A always offers, B idle, only drops, and the
 mark placed after 16 flits have been numbered), ``mark_reach`` finds the mark
 dropped, reported lost, replayed and delivered at step 124, after the numbers
 have wrapped.
 
-The proof covers the direction from A to B. The other direction holds because
-both ends are the same RTL and the harness is symmetric, but it was not run.
 The proof needs the bitwuzla solver, because yices did not finish its queries
 within five minutes. Depth 3 fails on the APB-programmed timeout register, so
 depth 4 is the smallest at which the invariants close. Two runs of
@@ -694,10 +899,11 @@ Three faults in ``tlr_rx`` were applied to a copy of the RTL, as deliberate
 test bugs, to check that the proof can fail. An expected number that sticks at
 15 instead of wrapping fails the induction at ``i_owed`` (45 s), and a BMC run
 with the mark forced onto number 15 then fails ``p1_mark_once`` at step 128. An
-in-order check that also accepts one number ahead fails at ``i_frame_order``.
-A duplicate check that compares numbers without the modulo still passes,
-because after a wrap it only turns duplicates into retry requests, which P1
-allows.
+in-order check that also accepts one number ahead fails at ``i_frame_order``,
+in ``mark_prove`` and in ``mark_prove_ba`` (the induction step fails at
+``g_ba.u_flow.i_frame_order`` after 31 s). A duplicate check that compares
+numbers without the modulo still passes, because after a wrap it only turns
+duplicates into retry requests, which P1 allows.
 
 Checking the SVA twins
 ----------------------
