@@ -102,7 +102,7 @@ Properties
      - deep, marked-flit and response
      - not proven (``deep_p7`` at depth 212 did not finish, see Deadlock
        freedom; of the two-part proof the invariants are proved by induction
-       and the response part did not finish, see P7 in two parts)
+       and the response part is not yet proven, see P7 in two parts)
      - none
 
 P1 checks a tag that each accepted flit carries in byte 4, so a lost,
@@ -429,6 +429,10 @@ offer. The task closes by k-induction at depth 4 with bitwuzla.
        one cycle.
    * - ``i_tx_clean``
      - No injected or poisoned flit is in the transmit head or output stage.
+   * - ``i_replay_running``, ``i_write_open``
+     - The replay reads are never stopped, because the SEC-DED model reports
+       no error. The buffer waits for the rest of a flit exactly while a new
+       flit with beats still to be written is in the transmit head.
    * - ``i_*`` of ``tlr_fv_mark_flow`` and ``tlr_fv_mark_end``
      - The flow invariants of P1 by induction for both directions at once,
        which cover the SRAM, FIFO and receive-hold contents, the windows and
@@ -482,7 +486,7 @@ again.
      - induction
      - 4
      - PASS
-     - 151
+     - 108
    * - ``response_reach``
      - reach
      - 80
@@ -491,24 +495,53 @@ again.
    * - ``response_bmc`` (``abc bmc3 -c``)
      - bounded
      - 110
-     - RESPONSE_BMC_RESULT
-     - RESPONSE_BMC_TIME
+     - FAIL (step 101), from a state that no reset trace reaches
+     - 1,976
 
 The times are single runs with ``sby -f`` on this state, beside up to two
 other proofs of their own and other SymbiYosys runs, at a load average of
 about 15 on the machine's 8 cores.
 
-Two earlier runs of the response task, with the invariants before
-``i_word_live`` and ``i_tx_clean`` were added, each failed ``p7_response_ab``
-at step 101. Both started from a state that no reset trace reaches: end A's
-window held a number whose buffer word had never been written, so every
-replay of that number reached B as a flit of unknown type and B asked again
-until it retrained. ``abc bmc3 -c`` took 2,206 s to find it and
-``abc scorr; dc2; bmc3 -c`` took 2,328 s, so merging registers from a free
-start does not pay. A run of ``abc pdr`` with the same assumptions was stopped
-after about 40 minutes, stuck in frame 12, without a result.
+The second part is not proven. It was run twice, and each run ended in a
+counterexample at step 101 that starts from a state that no reset trace
+reaches. Each was answered with invariants that the first part proves:
 
-``mark_control`` and ``response_reach`` run in CI. RESPONSE_SET_TEXT
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Start state of the counterexample
+     - Invariants added
+   * - 1
+     - End A's window held a number whose buffer word had never been
+       written. Every replay of that number reached B as a flit of unknown
+       type, and B asked again until it retrained.
+     - ``i_word_live``, ``i_tx_clean``
+   * - 2
+     - Both ends held a replayed flit half sent in the transmit head, with no
+       beat left to read. A's replay reads were stopped as after an ECC
+       error, and B's waited for a new flit that was not being written. No
+       flit moved in either direction for 100 cycles.
+     - ``i_replay_running``, ``i_write_open``
+
+Run 1 took 2,206 s with ``abc bmc3 -c`` and 2,328 s with
+``abc scorr; dc2; bmc3 -c``, which found the same kind of start state, so
+merging registers from a free start does not pay. A run of ``abc pdr`` with
+the assumptions of run 1 was stopped after about 40 minutes, stuck in frame
+12, without a result. Run 2 is the result in the table above. The response
+task was not run again with the invariants of run 2, so it is not known
+whether more unreachable start states remain.
+
+What the two parts give today is the following. Every invariant in the table
+above holds in every state reached from reset, with faults of every kind and a
+failing period of any length (``mark_control``). No response from a state that
+meets them has been checked through the whole bound, because each run so far
+ended at a start state that the invariants did not yet exclude. P7 therefore
+still rests on the bounded tasks of Deadlock freedom.
+
+``mark_control`` and ``response_reach`` run in CI. ``response_bmc`` is in no
+task set, because it has not passed, and the ``merged`` and ``pdr`` tasks of
+``tlr_fv_response.sby`` are the engine trials above.
 
 Both parts share the abstractions of the marked-flit harness: the constant
 CRC, the pass-through SEC-DED units, the 16-word SRAM model, payloads that are

@@ -33,15 +33,24 @@ module tlr_fv_control #(
     input wire        holdoff,
 
     // Transmit head and output
+    input wire       head_valid,
+    input wire [2:0] head_src,
+    input wire [1:0] head_beat,
+    input wire       head_fresh,
     input wire head_inject,
     input wire head_poison,
-    input wire out_poison
+    input wire out_poison,
+
+    // Replay reads
+    input wire replay_stopped,
+    input wire write_open
 );
 
   localparam [2:0] LINK_DOWN = 3'd0;
   localparam [2:0] LINK_INIT = 3'd1;
   localparam [2:0] LINK_RETRAIN = 3'd3;
   localparam [2:0] LINK_FATAL = 3'd4;
+  localparam [2:0] SRC_NEW = 3'd4;
 
   // Note a retrain state whose request has already fallen
   reg stale_reg;
@@ -71,6 +80,13 @@ module tlr_fv_control #(
 
       // No injected or poisoned flit on its way
       i_tx_clean : assert (!head_inject && !head_poison && !out_poison);
+
+      // Replay reads stop only on an ECC error, and a flit that is being
+      // written is still in the head
+      i_replay_running : assert (!replay_stopped);
+      if (link_state != LINK_FATAL)
+        i_write_open : assert (write_open == (head_valid && head_src == SRC_NEW &&
+            (head_fresh ? head_beat != 2'd0 : head_beat != 2'd3)));
 
       // Retrain state and request
       i_retrain_stale : assert (!(stale_reg && link_state == LINK_RETRAIN && !retrain_req));
@@ -102,7 +118,13 @@ bind tlr_top tlr_fv_control #(
     .init_timer     (u_init.timer_reg),
     .holdoff_count  (u_init.holdoff_count_reg),
     .holdoff        (u_init.holdoff_reg),
+    .head_valid     (u_tx.head_valid_reg),
+    .head_src       (u_tx.head_src_reg),
+    .head_beat      (u_tx.head_beat_reg),
+    .head_fresh     (u_tx.head_fresh_reg),
     .head_inject    (u_tx.head_inject_reg),
     .head_poison    (u_tx.head_poison_reg),
-    .out_poison     (u_tx.out_poison_reg)
+    .out_poison     (u_tx.out_poison_reg),
+    .replay_stopped (u_rbuf.stopped_reg),
+    .write_open     (u_rbuf.wr_open_reg)
 );
