@@ -491,7 +491,7 @@ again.
      - reach
      - 80
      - REACHED (step 12)
-     - 95
+     - 61
    * - ``response_bmc`` (``abc bmc3 -c``)
      - bounded
      - 110
@@ -534,10 +534,11 @@ whether more unreachable start states remain.
 
 What the two parts give today is the following. Every invariant in the table
 above holds in every state reached from reset, with faults of every kind and a
-failing period of any length (``mark_control``). No response from a state that
-meets them has been checked through the whole bound, because each run so far
-ended at a start state that the invariants did not yet exclude. P7 therefore
-still rests on the bounded tasks of Deadlock freedom.
+failing period of any length (``mark_control``). Each response run passed
+every step up to 100 and failed at step 101, but no wait can reach the bound
+before step 100, so the passed steps show nothing about P7. No response from a
+state that meets the invariants has been checked through the whole bound, and
+P7 therefore still rests on the bounded tasks of Deadlock freedom.
 
 ``mark_control`` and ``response_reach`` run in CI. ``response_bmc`` is in no
 task set, because it has not passed, and the ``merged`` and ``pdr`` tasks of
@@ -565,12 +566,12 @@ check that the two-part proof can fail.
    * - ``tlr_init`` leaves the retrain state only on ``phy_retrain_done``, as
        before the retrain-exit repair
      - ``mark_control`` fails: the induction step at depth 4 fails at
-       ``u_ends.u_a.u_control.i_retrain_stale`` (83 s). ``deep_p7_answer``
+       ``u_ends.u_a.u_control.i_retrain_stale`` (52 s). ``deep_p7_answer``
        shows the hang that this allows.
    * - ``tlr_lrsm`` does not reload the retry timer when the init replay
        reopens a retry at activation
      - ``mark_control`` fails: the induction step at depth 4 fails at
-       ``u_ends.u_b.u_control.i_retry_timer`` (68 s).
+       ``u_ends.u_a.u_control.i_retry_timer`` (58 s).
 
 Both failures are in the first part and come from the induction step, so they
 show that the invariants no longer close, not a trace from reset. The second
