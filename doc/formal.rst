@@ -214,8 +214,9 @@ Deadlock freedom
 P7 states deadlock freedom as a response that holds however long the channel
 failed. This section covers the bounded P7 tasks of the deep harness, and P7
 in two parts below covers a proof split into invariants and a response from
-any state that meets them. In the deep harness the channel can drop or corrupt any flit in either
-direction, the PHY can stall either end and ``phy_retrain_done`` can come late,
+any state that meets them. In the deep harness the channel can drop or
+corrupt any flit in either direction, the PHY can stall either end and
+``phy_retrain_done`` can come late,
 from the first cycle after reset. Faults can therefore hit the first init
 exchange. The channel turns quiet for good in a cycle that the solver chooses,
 so the failing period can be long enough for four lost requests, a retrain and
