@@ -40,7 +40,8 @@ The script runs the tasks in parallel, as many at a time as ``nproc`` reports
 (set ``FORMAL_JOBS`` to change this), prints a line as each task starts and
 ends, and then prints the proof table. It exits non-zero when any task fails,
 times out, ends undecided or cannot run. Each ``.sby`` file holds the depth and
-the time limit of its tasks (900 s for the CI tasks). Results go to
+the time limit of its tasks (900 s for the CI tasks, 1,200 s for the quiet
+harness). Results go to
 ``build/formal``, one folder per task, with the counterexample trace of a
 failing task in its ``engine_0`` folder.
 

@@ -4,8 +4,10 @@ reach
 
 [options]
 # Both ends are active at step 19 and quiet from step 31 at the latest. Depth
-# 85 holds the 48-cycle bound and 4 cycles for a later activation.
-timeout 900
+# 85 holds the 48-cycle bound and 4 cycles for a later activation. CI runs the
+# task beside the tests and the mutants, and at a load average of about 15 it
+# took more than 900 s, so it gets 1,200 s.
+timeout 1200
 bmc: mode bmc
 bmc: depth 85
 reach: mode bmc
