@@ -262,7 +262,9 @@ C3 hangs the link.
        specification allows the answer in any cycle of the request, including
        its first.
      - ``deep_p7_answer`` (``make formal``), which fails at step 95 on the RTL
-       before the fix
+       before the fix, ``err_retrain_first_cycle``, which fails there on the
+       assertion ``a_retrain_leave`` (and without it on the reference model), and
+       ``mark_control``, whose induction fails at ``i_retrain_stale``
    * - C4
      - The replay FIFO let a pop make room for a push into a full FIFO, which
        put ``replay_pop`` on the write enable of every entry. ``tlr_rbuf``

@@ -1130,9 +1130,9 @@ within the time limit. With the real units and the default ``abc bmc3``
 solver, the first form of the task needed about 30 s for each step beyond
 step 45.
 
-P1 is proven without a depth bound by ``mark_prove`` in the marked-flit
-harness, for flits from A to B, with faults anywhere in the run (see P1 by
-induction). That proof rests on the constant CRC, the pass-through SEC-DED and
+P1 is proven without a depth bound by ``mark_prove`` and ``mark_prove_ba`` in
+the marked-flit harness, for flits in each direction, with faults anywhere in
+the run (see P1 by induction). That proof rests on the constant CRC, the pass-through SEC-DED and
 the 16-word SRAM model, on a channel with no delay, and on a link that is never
 reset and gets no injection. With the real CRC and ECC units, P1 holds for
 every trace of 36 cycles from reset (``pair_bmc``), which covers the init
@@ -1149,7 +1149,7 @@ either (attempt 5), and the earlier runs of ``abc pdr`` ended undecided. What
 supports the bound of 100 cycles with the settings of the P7 tasks is the
 cycle count, ``deep_p7_burst``, which passes at depth 184 for one pattern of
 faults (a burst from step 32 up to the first retrain), and the reach trace of
-``deep_p7_reach``, whose flit waited 52 quiet cycles across a retrain. The
+``deep_p7_reach``, whose flit waited 48 quiet cycles across a retrain. The
 bound of 80 with the pair harness's timeouts has been checked only for waits
 that start by cycle 15 (attempt 3). Other timeout settings and a channel with
 delay are not covered.
