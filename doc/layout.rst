@@ -311,8 +311,12 @@ and the peak memory is that of the largest step, on a shared 8-core machine.
 Every unit was laid out on the RTL of this state and on the committed
 ``syn/unit_budget.tcl``, with the 15 ps hold margin, and every row was timed
 by the corner script of this state, which records the constraints it applied.
-``tlr_rx``, ``tlr_rbuf`` and ``tlr_tx`` were laid out at the same time with
-four, three and two threads. The detailed routing of ``tlr_rx`` was held back
+``tlr_rbuf`` was laid out again with five threads after the replay FIFO's
+indices learned to wrap at its depth, beside proofs and simulations at a load
+average of about 14, by ``make pnr UNITS=tlr_rbuf``, whose table lists only
+that unit, so the table below takes the other six rows from the earlier run
+of their unchanged RTL. In that earlier run ``tlr_rx``, ``tlr_rbuf`` and
+``tlr_tx`` were laid out at the same time with four, three and two threads. The detailed routing of ``tlr_rx`` was held back
 until that of ``tlr_rbuf`` had finished, because the two together need more
 memory than the machine has, and was then run again from global routing with
 seven threads. Its run time counts only the second attempt. ``tlr_init`` was
@@ -349,17 +353,17 @@ small units ran one at a time with one thread.
      - 12.3
      - Per port
    * - ``tlr_rbuf``
-     - 21,821 and 4 macros
-     - 9,066
+     - 23,344 and 4 macros
+     - 9,148
      - 36%
-     - +23.3
-     - +49.6
-     - +115.3
-     - +10.3
+     - +14.1
+     - +30.5
+     - +120.8
+     - +22.4
      - 0
      - 0
-     - 127
-     - 11.0
+     - 112
+     - 11.3
      - Per port
    * - ``tlr_tx``
      - 15,373
@@ -597,8 +601,10 @@ Every unit is routed with no DRC violation and no unrouted net, and meets
 setup and hold at both corners on the committed table, so ``make pnr``
 passes.
 
-``tlr_rbuf`` now meets WC setup by 23.3 ps, on the path from its ``ack_ptr``
-register to its output port. Its earlier layout missed by 73.9 ps on paths
+``tlr_rbuf`` meets WC setup by 14.1 ps, on the path from its
+``replay_pop`` input to the fill count of the replay FIFO. Its layout before
+the FIFO's indices wrapped at the depth met by 23.3 ps, on the path from its
+``ack_ptr`` register to its output port, and the one before that missed by 73.9 ps on paths
 from the ``replay_pop`` input into the registers of the replay FIFO, because
 the FIFO let a pop make room for a push into a full FIFO in the same cycle,
 which put ``replay_pop`` on the write enable of every entry, over a thousand

@@ -118,9 +118,9 @@ fails a test that misses one.
 | Cover points of the test plan | all hit | 87 of 87 | `make coverage` |
 | Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 14 of 14 tasks pass in 693 s on two jobs: P1 proved by induction (marked flit, A to B) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), and five witness tasks reached, one of them a delivery after a wrap and a replay | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 884 s. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
-| Deep proofs | every task passes | Run one task at a time: P1 bounded at 60 cycles with both packers and faults from reset (`deep_bmc`, 882 s), witnesses of a delivery after a wrap, of a retry across one and of a flit delivered across a retrain, one lost flit costing no retrain with `RETRY_TIMEOUT` 8 (`deep_p7_single`), and P7 at depth 184 for a burst up to a retrain (`deep_p7_burst`). `deep_p7`, P7 at depth 212, was stopped at step 72, so P7 (deadlock freedom) is not proven | `make formal-deep` |
-| Cells after synthesis, ASAP7 | none set | 64,742 (64,738 standard cells, 4 macros) | `make synth` |
-| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +209.8 ps | `make synth` |
+| Deep proofs | every task passes | 6 of 7 tasks pass in 4,197 s on two jobs, with the PHY answering a retrain request in any cycle of the request: P1 bounded at 60 cycles with both packers and faults from reset (`deep_bmc`, 705 s), witnesses of a delivery after a wrap, of a retry across one and of a flit delivered across a retrain, one lost flit costing no retrain with `RETRY_TIMEOUT` 8 (`deep_p7_single`), and P7 at depth 184 for a burst up to a retrain (`deep_p7_burst`, 2,030 s). `deep_p7`, P7 at depth 212, reached its limit of 4,200 s at step 75, so it fails | `make formal-deep` |
+| Cells after synthesis, ASAP7 | none set | 65,388 (65,384 standard cells, 4 macros) | `make synth` |
+| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +246.0 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
 | `err_random` (seed 101) and `err_ecc_single` (seed 152) on the synthesized netlist | pass | pass (18,814 and 1,724 cycles) | `make gls` |
 | Message model and escalation run | pass | pass (3.6 million and 1.6 million states, 182 s and 91 s) | `make model` |
@@ -128,11 +128,13 @@ fails a test that misses one.
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
 come from the run of `.ci/run` described above, on this state. `make synth`
-and `make gls` ran on the RTL of this state. The deep proof tasks ran one at a
-time, on the RTL before the end learned to leave the retrain state on an answer
-in the request's first cycle, and `make formal-deep` was not run as a whole.
-All three models were run on this state, with `MODEL_TIME_LIMIT=1200`, on a
-machine with little else running. The synthesis figures are for the netlist before placement, with
+and `make gls` ran on the RTL of this state. `make formal-deep` ran as a whole
+on the RTL and deep harness of this state, beside a layout run and other
+proofs at a load average of 12 to 16. Its
+script stopped before printing its table, because the script file was edited
+while it ran, so the figures come from the result file of each task. All three
+models were run with `MODEL_TIME_LIMIT=1200`, on a machine with little else
+running, before this state, and the models have not changed since. The synthesis figures are for the netlist before placement, with
 ideal clocks and no wire load, timed on data pins with the reset input
 excluded.
 
@@ -159,21 +161,26 @@ table (`scripts/pnr_table.py`).
 | Design | Cells | Area (um2) | Util. | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result | Budget |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tlr_rx` | 32,367 | 4,862 | 42% | +43.1 | +8.3 | +120.5 | +10.1 | 0 | 0 | met | per port |
-| `tlr_rbuf` | 21,821 and 4 macros | 9,066 | 36% | +23.3 | +49.6 | +115.3 | +10.3 | 0 | 0 | met | per port |
+| `tlr_rbuf` | 23,344 and 4 macros | 9,148 | 36% | +14.1 | +30.5 | +120.8 | +22.4 | 0 | 0 | met | per port |
 | `tlr_tx` | 15,373 | 2,299 | 43% | +10.4 | +34.5 | +127.4 | +23.9 | 0 | 0 | met | per port |
 | `tlr_csr` | 2,905 | 368 | 42% | +79.3 | +61.6 | +147.3 | +41.3 | 0 | 0 | met | per port |
 | `tlr_lrsm` | 351 | 39 | 49% | +32.8 | +31.6 | +133.6 | +26.5 | 0 | 0 | met | per port |
 | `tlr_rrsm` | 696 | 76 | 44% | +23.1 | +43.4 | +110.6 | +31.6 | 0 | 0 | met | per port |
 | `tlr_init` | 629 | 71 | 44% | +136.6 | +42.1 | +231.9 | +30.4 | 0 | 0 | met | per port |
 
-`make pnr` passes: every unit was laid out on the RTL of this state and on
-the committed budget table, and the corner script of this state timed every
-row against that table (`scripts/pnr_table.py` prints the table and its
-verdict). The table was derived by `make budget` before the last RTL change,
-in `tlr_init`'s retrain exit. A `make budget` on the final RTL differs from it
-only by the run-to-run variation of the top's synthesis, and its segment
-delays leave every segment of the committed table at least 67.7 ps, more than
-the 50 ps margin (see `doc/layout.rst`).
+Every unit was laid out on the RTL of this state and on the committed budget
+table, and the corner script timed every row against that table
+(`scripts/pnr_table.py` prints the table and its verdict). `tlr_rbuf` was laid
+out again on this state by `make pnr UNITS=tlr_rbuf` (112 minutes, 11.3 GB,
+five threads), after the replay FIFO's indices learned to wrap at its depth.
+The other six rows come from the `make pnr` run of Release 1.0, whose RTL of
+those units has not changed since. The table script passes only with all seven
+units in one build folder, so `make pnr` as a whole was not run on this state.
+The budget table was derived by `make budget` before the retrain exit repair
+in `tlr_init`. A `make budget` on the RTL of Release 1.0 differed from it only
+by the run-to-run variation of the top's synthesis, and its segment delays left
+every segment of the committed table at least 67.7 ps, more than the 50 ps
+margin (see `doc/layout.rst`). `make budget` was not run on this state.
 
 The flat `tlr_top`, taken to global routing by `make pnr-top` on the RTL
 before the end learned to leave the retrain state on an answer in the
