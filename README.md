@@ -210,12 +210,15 @@ not done.
   a retry across a wrap, are shown only by the reach tasks `mark_reach`,
   `deep_wrap` and `deep_retry`. `make formal-deep` fails as a whole, because
   `deep_p7` reaches its time limit.
-- The P7 tasks other than `deep_p7_answer` answer a retrain request no earlier
-  than its second cycle, and they ran on the RTL before the end learned to
-  leave the retrain state on an answer in the request's first cycle. No
-  simulation test answers in the first cycle, because the testbench's PHY model
-  answers one cycle after it samples the request at the earliest. Only
-  `deep_p7_answer` (`make formal`) covers that answer.
+- The simulation twin of P7, `a_p7_response`, checks a loose bound. At the
+  suite's settings the formula of the specification gives 21,000 to 25,000
+  cycles, most of it four `INIT_TIMEOUT` periods, so a recovery that is slow
+  but ends within it is not flagged. The longest wait seen in `make test` was
+  2.8% of its bound. Under continuous random errors every fault restarts the
+  count, so in `err_random` and the soak it checks only the quiet stretches.
+- The PHY model can answer a retrain request in the first cycle of a run, where
+  `phy_retrain_req` still holds the random value of its register before the
+  first clock edge of reset. In the soak that answer takes one drawn delay.
 - The 60 ps wire allowance of the port budgets does not hold for 506 of the
   1,219 nets between units in the flat `tlr_top` taken to global routing:
   1,047 crossings take more than 60 ps, the longest 295.8 ps. 915 of them are
@@ -233,15 +236,14 @@ not done.
 - Property P6 (delivery within 48 cycles once the channel stops failing) is
   proved only for a failing period of at most 12 cycles after the link comes
   up, with one packer offering, bounded at 85 cycles.
-- Property P1 is proved without a depth bound only from end A to end B, and
-  only with the constant CRC, pass-through SEC-DED and 16-word SRAM models, no
-  channel delay and no link reset or injection. The other direction follows
-  from the symmetry of the harness and was not run. The proof needs the
-  bitwuzla solver. P2 and P5 are bounded proofs because induction did not
+- Property P1 is proved without a depth bound in each direction
+  (`mark_prove` and `mark_prove_ba`) only with the constant CRC, pass-through
+  SEC-DED and 16-word SRAM models, no channel delay and no link reset or
+  injection. The proofs need the bitwuzla solver. P2 and P5 are bounded proofs because induction did not
   converge.
 - Every proof harness sets `HOLDOFF_RESET` to 0, so no proof of `make formal`
-  covers the init hold-off that a reset by `rst_n` starts. The P7 tasks set it
-  to 16. Simulation covers the hold-off of 256 after `rst_n` in every test.
+  but `mark_control` and `response_reach` covers the init hold-off that a reset
+  by `rst_n` starts. The P7 tasks and the two-part P7 proof set it to 16. Simulation covers the hold-off of 256 after `rst_n` in every test.
 - No proof kills mutant M32 (a window check without modulo arithmetic, wrong
   only once the window spans the wrap). Its only effect is a false fatal error,
   and every pair harness stops checking once an end is fatal. `pair_bmc` at
@@ -296,11 +298,22 @@ not done.
 - The message model takes 182 s in `make model` on an idle machine, but took
   320 s on a machine shared with three layouts, more than the script's default
   limit of 300 s. On a busy machine it needs `MODEL_TIME_LIMIT` above 300.
-- The committed budget table was derived before the last RTL change, in the
-  retrain exit of `tlr_init`. Its segment margins on the final RTL were checked
-  by hand with the functions of `scripts/budget.py`, not by `make budget`,
-  whose table of the final RTL differs from it by the run-to-run variation of
-  the top's synthesis.
+- The committed budget table was derived before the retrain exit repair of
+  `tlr_init`. Its segment margins on the RTL of Release 1.0 were checked by
+  hand with the functions of `scripts/budget.py`, and `make budget` was not run
+  after the replay FIFO's index wrap. `tlr_rbuf` meets the committed table.
+- `make pnr` as a whole was not run on this state. `tlr_rbuf`, the only unit
+  whose RTL changed, was laid out again, and the other six rows of the layout
+  table are from Release 1.0. `make pnr-top` was not run again.
+- `make synth` gives 65,388 cells on this state against 64,742 for Release 1.0.
+  A generic Yosys synthesis of `tlr_fifo` at the replay FIFO's size gives
+  4,082 cells with either index update, and the rest of the difference was not
+  traced.
+- The FIFO order proofs use 8-bit words, and the order of the replay FIFO's
+  words has no assertion of its own in simulation. P1 at the far end checks it.
+- `scripts/coverage_report.py` takes the cover points from the checkers, not
+  from the test plan's table, so the two could drift apart without CI noticing.
+- The PHY model's retrain handling repeats one block for each end.
 
 ## Release
 
