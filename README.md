@@ -82,12 +82,11 @@ lines under its own name, reports its own result and duration, and fails CI if
 it fails. A mutant is built with the flags and object cache of `make test`, so
 it compiles again only the generated files that its changed line touches.
 One run of `.ci/run` on a clean clone of this state with an empty HOME (before
-the last edits of the README and the design review table), on the 8-core
-machine, passed in 1,072 s after 3 s of package installation (lint
-and elab 5 s, testbench build 183 s, then formal 693 s, test and coverage
-744 s and mutants 884 s side by side). The gate-level build and run of
-`make gls` shared the machine. Before the stages ran side by side, CI took
-3,326 s on the same machine.
+the last edits of the documents), on the 8-core machine, passed in 1,411 s
+after 7 s of package installation (lint and elab 6 s, testbench build 268 s,
+then formal 1,121 s, test and coverage 787 s and mutants 1,137 s side by
+side). A response run of the P7 proof shared the machine on one core. The
+requirements' limit for CI is half an hour.
 
 `make elab`, `make synth`, `make budget`, `make pnr`, `make pnr-top`,
 `make gls` and the equivalence proofs of `make mutants` read the flow and its
@@ -109,15 +108,15 @@ fails a test that misses one.
 | Last received beat to first beat on `m_rx` | at most 3 cycles | 3 cycles | `make test` (every test) |
 | Offered PHY flit slots filled by a delivered protocol flit, per direction, error-free | at least 99% | 100.00% each way (2,600 slots) | `make test` (`full_rate`) |
 | The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.37% A to B and 96.94% B to A (102,961 slots each way); 96.57% and 95.98% with random PHY stalls | `make test` (`soak_fill`) |
-| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 163 cycles worst over 540 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
+| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 164 cycles worst over 545 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
 | The same with both directions failing at once | at most 168 cycles | 159 cycles worst (26 samples in each of two seeds) | `make test` (`err_both_directions`) |
 | Random soak, 20 seeds of 20,000 to 24,000 flits each way with their own delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
-| Top-level and unit tests | every test passes | 132 of 132 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds, with no test listed as a known issue | `make test` |
-| Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (644 of 644 lines) | `make coverage` |
-| Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (308 of 308 arms) | `make coverage` |
-| Cover points of the test plan | all hit | 87 of 87 | `make coverage` |
-| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 14 of 14 tasks pass in 693 s on two jobs: P1 proved by induction (marked flit, A to B) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), and five witness tasks reached, one of them a delivery after a wrap and a replay | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 884 s. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
+| Top-level and unit tests | every test passes | 134 of 134 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds, with no test listed as a known issue | `make test` |
+| Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (646 of 646 lines) | `make coverage` |
+| Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (312 of 312 arms) | `make coverage` |
+| Cover points of the test plan | all hit | 89 of 89 | `make coverage` |
+| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 22 of 22 tasks pass in 1,121 s on two jobs: P1 proved by induction in each direction (marked flit) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the invariants of the two-part P7 proof proved by induction (`mark_control`), the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), the replay FIFO's order proved by induction at depths 1, 3, 4 and 5, and seven witness tasks reached, one of them the response part of P7 starting in retrain with a flit owed | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 1,137 s. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
 | Deep proofs | every task passes | 6 of 7 tasks pass in 4,197 s on two jobs, with the PHY answering a retrain request in any cycle of the request: P1 bounded at 60 cycles with both packers and faults from reset (`deep_bmc`, 705 s), witnesses of a delivery after a wrap, of a retry across one and of a flit delivered across a retrain, one lost flit costing no retrain with `RETRY_TIMEOUT` 8 (`deep_p7_single`), and P7 at depth 184 for a burst up to a retrain (`deep_p7_burst`, 2,030 s). `deep_p7`, P7 at depth 212, reached its limit of 4,200 s at step 75, so it fails | `make formal-deep` |
 | Cells after synthesis, ASAP7 | none set | 65,388 (65,384 standard cells, 4 macros) | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +246.0 ps | `make synth` |
@@ -317,20 +316,24 @@ not done.
 
 ## Release
 
-This state is Release 1.0. Every check below passed on it, and the tests,
-the models and the proofs know of no data corruption or hang. The proofs found
-one hang, with a PHY that answers a retrain request in its first cycle, which
-is repaired in this state and guarded by `deep_p7_answer` in `make formal`.
+This state is Release 1.1. It differs from Release 1.0 in the replay FIFO,
+whose indices now wrap at its depth, and in its verification: P1 proved in
+both directions, the invariants of a two-part P7 proof, a PHY model that
+answers a retrain request in any cycle of the request, the first included, a
+test and an assertion for that answer, and P7 as an assertion in every
+simulation. Every check below passed on the state named beside it, and the
+tests, the models and the proofs know of no data corruption or hang.
 
 | Check | Command | Result | State it ran on |
 | --- | --- | --- | --- |
-| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 1,072 s | this state |
-| Unit layouts, every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` | 7 of 7 units meet every target | RTL of this state, committed budget table |
-| Synthesis of the full-size design | `make synth` | 64,742 cells, +209.8 ps | RTL of this state |
+| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 1,411 s | this state, before the last edits of the documents |
+| Unit layouts, every net routed, no DRC violation, no negative slack at WC and BC | `make pnr UNITS=tlr_rbuf` | `tlr_rbuf` meets every target | RTL of this state, committed budget table |
+| The same for the six other units | `make pnr` | 6 of 6 meet every target | RTL of Release 1.0, unchanged in those units |
+| Synthesis of the full-size design | `make synth` | 65,388 cells, +246.0 ps | RTL of this state |
 | Netlist from unknown state and two tests at gate level | `make gls` | pass | netlist of `make synth` of this state |
-| Murphi models | `make model` | pass | models of this state |
+| Murphi models | `make model` | pass | models of this state, unchanged since Release 1.0 |
 | Flat top from global routes | `make pnr-top` | met at WC and BC, 506 nets over the wire allowance | RTL before the retrain exit repair |
-| Deep proofs | `make formal-deep`, one task at a time | P7 not proven | RTL before the retrain exit repair |
+| Deep proofs | `make formal-deep` | 6 of 7 tasks pass, `deep_p7` stopped at step 75 | RTL and deep harness of this state |
 
 The known issues above remain. Deadlock freedom (P7) is not proven, the flat
 top is neither routed nor within the wire allowance on every net between
