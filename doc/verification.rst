@@ -1654,7 +1654,7 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
    * - ``c_p7_through_retrain``
      - ``tlr_pair_props_sva``
      - The oldest owed flit delivered by a count that ran through a retrain
-     - 71
+     - 93
      - ``case_init_timeout``, ``csr_counters``, ``csr_irq`` and 2 more
    * - ``c_retrain_first_cycle``
      - ``tlr_pair_cover``
@@ -1662,9 +1662,12 @@ of the ``make coverage`` run of ``.ci/run`` on this repository.
      - 15
      - ``err_retrain_first_cycle`` (4 in each seed) and seven ``soak`` seeds
 
-The hits of ``c_p7_through_retrain`` and ``c_retrain_first_cycle`` come from
-``make test`` runs on two jobs with ``scripts/coverage.sh`` after them, each on
-the state before the other point joined, not from ``.ci/run``.
+The hits of ``c_p7_through_retrain`` and ``c_retrain_first_cycle`` are those of
+the ``.ci/run`` of this state. The other rows are from the ``.ci/run`` of the
+state before the soak drew its retrain answer delays, which changed the
+stimulus of every soak seed, so some of their counts differ now. Every point
+was hit in both runs. The tests named for ``c_p7_through_retrain`` come from a
+``make test`` run before ``err_retrain_first_cycle`` joined the suite.
 
 Code coverage
 -------------
@@ -1719,7 +1722,7 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` in one run of ``.ci/run``
-on this repository: 128 top-level test runs and six runs of the replay buffer
+on this repository: 134 top-level test runs and six runs of the replay buffer
 bench, with the one exclusion above.
 
 .. list-table::
@@ -1747,9 +1750,9 @@ bench, with the one exclusion above.
      - 33 of 33
      - 100.0%
    * - ``tlr_fifo``
-     - 12 of 12
+     - 14 of 14
      - 100.0%
-     - 11 of 11
+     - 15 of 15
      - 100.0%
    * - ``tlr_lrsm``
      - 65 of 65
@@ -1772,12 +1775,12 @@ bench, with the one exclusion above.
      - 70 of 70
      - 100.0%
    * - Total
-     - 644 of 644
+     - 646 of 646
      - 100.0%
-     - 308 of 308
+     - 312 of 312
      - 100.0%
 
-All 86 cover points of that run were hit, including the five of the
+All 89 cover points of that run were hit, including the five of the
 single-cycle corner tests (``c_request_at_activate``,
 ``c_inject_write_at_clear``, ``c_ecc_write_at_clear``, ``c_events_together``
 and ``c_fatal_causes_together``) and ``c_request_across_wrap``.
