@@ -654,13 +654,13 @@ These are the assumptions and abstractions under which the proofs hold.
 Results
 -------
 
-The table below is one run of ``make formal FORMAL_JOBS=2`` on this state,
-which took 936 s in all. Other proofs, simulations and a layout run shared the
-machine at a load average of 7 to 13 on its 8 cores, so the times are longer
-than on an idle machine and vary from run to run. The
-FIFO tasks take about a second each, and their processor time rounds to zero.
-Each ``.sby`` file holds the time limit of its tasks: 900 s, and 600 s for
-``mark_prove``.
+The table below is the ``make formal`` stage of one run of ``.ci/run`` on
+this state, on two jobs beside the tests, the mutants and one response run of
+the P7 proof, which took 1,121 s in all. The times are longer than on an idle
+machine and vary from run to run. The FIFO tasks take about a second each, and
+their processor time rounds to zero. Each ``.sby`` file holds the time limit of
+its tasks: 900 s, 1,200 s for the quiet harness, and 600 s for the induction
+tasks of the marked-flit harness.
 
 .. list-table::
    :header-rows: 1
@@ -675,20 +675,20 @@ Each ``.sby`` file holds the time limit of its tasks: 900 s, and 600 s for
      - reach
      - 128
      - REACHED
-     - 532
-     - 412
+     - 442
+     - 385
    * - ``quiet_bmc``
      - bounded
      - 85
      - PASS
-     - 664
-     - 521
+     - 667
+     - 567
    * - ``quiet_reach``
      - reach
      - 85
      - REACHED
-     - 25
-     - 20
+     - 31
+     - 23
    * - ``rbuf_prove``
      - induction
      - unbounded
@@ -699,56 +699,74 @@ Each ``.sby`` file holds the time limit of its tasks: 900 s, and 600 s for
      - induction
      - unbounded
      - PASS
-     - 85
-     - 76
+     - 172
+     - 139
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 62
-     - 59
+     - 82
+     - 71
    * - ``end_reach``
      - reach
      - 40
      - REACHED
-     - 36
-     - 33
+     - 45
+     - 40
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 36
-     - 35
+     - 59
+     - 46
    * - ``rx_reach``
      - reach
      - 24
      - REACHED
+     - 7
      - 5
-     - 4
    * - ``pair_bmc``
      - bounded
      - 36
      - PASS
-     - 101
-     - 99
+     - 113
+     - 97
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 88
-     - 87
+     - 96
+     - 84
    * - ``pair_recovery``
      - reach
      - 40
      - REACHED
-     - 122
-     - 109
+     - 127
+     - 104
    * - ``mark_prove``
      - induction
      - unbounded
      - PASS
-     - 72
-     - 59
+     - 68
+     - 57
+   * - ``mark_prove_ba``
+     - induction
+     - unbounded
+     - PASS
+     - 67
+     - 51
+   * - ``mark_control``
+     - induction
+     - unbounded
+     - PASS
+     - 142
+     - 127
+   * - ``response_reach``
+     - reach
+     - 80
+     - REACHED
+     - 70
+     - 67
    * - ``deep_p7_answer``
      - bounded
      - 100
@@ -759,7 +777,7 @@ Each ``.sby`` file holds the time limit of its tasks: 900 s, and 600 s for
      - induction
      - unbounded
      - PASS
-     - 1
+     - 2
      - 0
    * - ``fifo_depth4``
      - induction
@@ -777,13 +795,13 @@ Each ``.sby`` file holds the time limit of its tasks: 900 s, and 600 s for
      - induction
      - unbounded
      - PASS
-     - 2
+     - 1
      - 0
    * - ``fifo_reach``
      - reach
      - 12
      - REACHED
-     - 1
+     - 2
      - 0
 
 The table below is one run of ``make formal-deep FORMAL_JOBS=2`` on this
