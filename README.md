@@ -200,15 +200,20 @@ not done.
 - Property P7 (deadlock freedom: once the channel is quiet, the oldest owed
   flit is delivered within 80 cycles, or 100 with the P7 tasks'
   `RETRY_TIMEOUT` of 8, `INIT_TIMEOUT` of 28 and hold-off of 16, or an end is
-  fatal) is not proven. `deep_p7` needs depth 212 and was stopped at step 72.
-  Interpolation and two `abc pdr` runs ended undecided. `deep_p7_burst` passes
-  at depth 184 for one fault pattern. With a timeout of 8, both ends retrying
-  at once on a quiet channel broke the bound of 72 that the cycle count gives,
-  so the bound for these settings is 100. No full proof reaches a sequence
-  wrap, which needs about 111 cycles for the first and 175 for two. Wraps, and
-  a retry across a wrap, are shown only by the reach tasks `mark_reach`,
-  `deep_wrap` and `deep_retry`. `make formal-deep` fails as a whole, because
-  `deep_p7` reaches its time limit.
+  fatal) is not proven. Of its two-part proof, the invariants of both ends
+  and both directions hold for a failing period of any length (`mark_control`,
+  k-induction at depth 4), but the response part from any state that meets
+  them (`tlr_fv_response.sby`, depth 110, at most 4 PHY stall cycles and a
+  retrain answer in the request's first or second cycle) failed at step 101 in
+  three runs of 27 to 37 minutes each. The first two counterexamples start from
+  states that no reset trace reaches and were answered by invariants that
+  `mark_control` proves. The third is described in `doc/formal.rst`.
+  `deep_p7`, from reset with faults of every kind, reached step 75 of 212 in
+  its 4,200 s, so `make formal-deep` fails as a whole. Interpolation and
+  `abc pdr` ended undecided. `deep_p7_burst` passes at depth 184 for one fault
+  pattern. No full proof reaches a sequence wrap, which needs about 111 cycles
+  for the first and 175 for two. Wraps, and a retry across a wrap, are shown
+  only by the reach tasks `mark_reach`, `deep_wrap` and `deep_retry`.
 - The simulation twin of P7, `a_p7_response`, checks a loose bound. At the
   suite's settings the formula of the specification gives 21,000 to 25,000
   cycles, most of it four `INIT_TIMEOUT` periods, so a recovery that is slow
