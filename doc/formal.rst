@@ -397,7 +397,8 @@ The first part is the task ``mark_control`` (task ``control`` of
 ``tlr_fv_mark.sby``). It runs the marked-flit harness with both directions
 followed (``MARK_AB`` and ``MARK_BA`` set), the settings above and
 ``CONTROL`` set, which binds ``tlr_fv_control`` to both ``tlr_top``
-instances. Faults of every kind are allowed from reset, the PHY answers a
+instances. The harness itself holds the invariants that need both ends or
+its fatal flag. Faults of every kind are allowed from reset, the PHY answers a
 retrain in any cycle of the request, its first included, and both packers
 offer. The task closes by k-induction at depth 4 with bitwuzla.
 
@@ -438,6 +439,13 @@ offer. The task closes by k-induction at depth 4 with bitwuzla.
      - The replay reads are never stopped, because the SEC-DED model reports
        no error. The buffer waits for the rest of a flit exactly while a new
        flit with beats still to be written is in the transmit head.
+   * - ``i_read_lag``, ``i_target_lag``, ``i_skid_lag``, ``i_read_idle``
+       (``tlr_fv_mark``, one of each for each end)
+     - The replay read pointer is at most 5 numbers behind the write pointer,
+       and at most 4 while a first packer beat waits in the skid. A rewind
+       target that waits for its boundary in the active state is at most 4
+       behind. A read pointer level with the write pointer is at a flit
+       boundary. These hold while neither end is fatal.
    * - ``i_*`` of ``tlr_fv_mark_flow`` and ``tlr_fv_mark_end``
      - The flow invariants of P1 by induction for both directions at once,
        which cover the SRAM, FIFO and receive-hold contents, the windows and
@@ -491,7 +499,7 @@ again.
      - induction
      - 4
      - PASS
-     - 108
+     - 112
    * - ``response_reach``
      - reach
      - 80
@@ -501,14 +509,14 @@ again.
      - bounded
      - 110
      - FAIL (step 101), from a state that no reset trace reaches
-     - 1,976
+     - 1,629
 
 The times are single runs with ``sby -f`` on this state, beside up to two
 other proofs of their own and other SymbiYosys runs, at a load average of
 about 15 on the machine's 8 cores.
 
-The second part is not proven. It was run twice, and each run ended in a
-counterexample at step 101 that starts from a state that no reset trace
+The second part is not proven. It was run three times, and each run ended in
+a counterexample at step 101 that starts from a state that no reset trace
 reaches. Each was answered with invariants that the first part proves:
 
 .. list-table::
@@ -528,14 +536,26 @@ reaches. Each was answered with invariants that the first part proves:
        error, and B's waited for a new flit that was not being written. No
        flit moved in either direction for 100 cycles.
      - ``i_replay_running``, ``i_write_open``
+   * - 3
+     - End A was in a non-fresh init exchange (phase 1) and end B was active
+       with a retry open. B's replay had read beats 0 and 1 of number 15,
+       which B had not yet written, so its read pointer stood level with the
+       write pointer at beat 2 and read nothing more. From step 3 B's
+       transmit head waited for the third beat and sent nothing, its retry
+       request included. A's exchange timed out, and the init timeouts and
+       retrains that followed at both ends used up the bound before any flit
+       from A reached B.
+     - ``i_read_idle``, and ``i_read_lag``, ``i_target_lag`` and
+       ``i_skid_lag``, without which its induction does not close
 
 Run 1 took 2,206 s with ``abc bmc3 -c`` and 2,328 s with
 ``abc scorr; dc2; bmc3 -c``, which found the same kind of start state, so
 merging registers from a free start does not pay. A run of ``abc pdr`` with
 the assumptions of run 1 was stopped after about 40 minutes, stuck in frame
-12, without a result. Run 2 is the result in the table above. The response
-task was not run again with the invariants of run 2, so it is not known
-whether more unreachable start states remain.
+12, without a result. Run 2 took 1,976 s. Run 3 took 1,629 s with the
+invariants of run 2 and is the result in the table above. The response task
+was not run again with the invariants of run 3, so it is not known whether
+more unreachable start states remain.
 
 What the two parts give today is the following. Every invariant in the table
 above holds in every state reached from reset, with faults of every kind and a

@@ -36,6 +36,8 @@ module tlr_fv_mark #(
 );
 
   localparam MARK_BIT = 32;
+  localparam [2:0] LINK_ACTIVE = 3'd2;
+  localparam [2:0] LINK_RETRAIN = 3'd3;
   localparam [2:0] LINK_FATAL = 3'd4;
 
   // Reset in the first cycle only, or never from a free start
@@ -195,7 +197,11 @@ module tlr_fv_mark #(
     end
   end
 
-  // Keep both ends in step through the programming and the hold-off
+  // Keep both ends in step through the programming and the hold-off, and
+  // bound the replay read pointers
+  localparam [3:0] READ_LAG = 4'd5;
+  localparam [3:0] TARGET_LAG = 4'd4;
+
   generate
     if (CONTROL != 0) begin : g_control
       always @(posedge clk) begin
@@ -208,14 +214,39 @@ module tlr_fv_mark #(
               u_ends.u_a.u_init.holdoff_reg == u_ends.u_b.u_init.holdoff_reg);
         end
       end
+
+      // Keep each read pointer and each rewind target a few numbers behind
+      // the write pointer, and let a read stop mid-flit only on a written
+      // flit. A read that reached the write pointer halfway through a flit
+      // would never finish it, and the transmit head would wait forever.
+      wire [3:0] lag_a = u_ends.u_a.u_rbuf.wr_ptr_reg - u_ends.u_a.u_rbuf.rd_seq_reg;
+      wire [3:0] lag_b = u_ends.u_b.u_rbuf.wr_ptr_reg - u_ends.u_b.u_rbuf.rd_seq_reg;
+      wire [3:0] target_lag_a = u_ends.u_a.u_rbuf.wr_ptr_reg - u_ends.u_a.u_rrsm.rewind_seq_reg;
+      wire [3:0] target_lag_b = u_ends.u_b.u_rbuf.wr_ptr_reg - u_ends.u_b.u_rrsm.rewind_seq_reg;
+      wire held_a = u_ends.u_a.u_rrsm.rewind_pending_reg && !u_ends.u_a.u_rrsm.init_target_reg &&
+          u_ends.u_a.link_state == LINK_ACTIVE && !u_ends.u_a.link_activate;
+      wire held_b = u_ends.u_b.u_rrsm.rewind_pending_reg && !u_ends.u_b.u_rrsm.init_target_reg &&
+          u_ends.u_b.link_state == LINK_ACTIVE && !u_ends.u_b.link_activate;
+
+      always @(posedge clk) begin
+        if (rst_n && !fatal) begin
+          i_read_lag_a : assert (lag_a <= READ_LAG);
+          i_read_lag_b : assert (lag_b <= READ_LAG);
+          if (held_a) i_target_lag_a : assert (target_lag_a <= TARGET_LAG);
+          if (held_b) i_target_lag_b : assert (target_lag_b <= TARGET_LAG);
+          if (u_ends.u_a.u_tx.skid_valid_reg && u_ends.u_a.u_tx.skid_first_reg)
+            i_skid_lag_a : assert (lag_a <= TARGET_LAG);
+          if (u_ends.u_b.u_tx.skid_valid_reg && u_ends.u_b.u_tx.skid_first_reg)
+            i_skid_lag_b : assert (lag_b <= TARGET_LAG);
+          if (lag_a == 4'd0) i_read_idle_a : assert (u_ends.u_a.u_rbuf.rd_beat_reg == 2'd0);
+          if (lag_b == 4'd0) i_read_idle_b : assert (u_ends.u_b.u_rbuf.rd_beat_reg == 2'd0);
+        end
+      end
     end
   endgenerate
 
   // Time the oldest flit owed in each direction from a free start, counting
   // no stall cycle
-  localparam [2:0] LINK_ACTIVE = 3'd2;
-  localparam [2:0] LINK_RETRAIN = 3'd3;
-
   generate
     if (RESPONSE != 0) begin : g_response
       reg [7:0] wait_ab_reg = 8'd0;
