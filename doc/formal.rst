@@ -553,9 +553,13 @@ Run 1 took 2,206 s with ``abc bmc3 -c`` and 2,328 s with
 merging registers from a free start does not pay. A run of ``abc pdr`` with
 the assumptions of run 1 was stopped after about 40 minutes, stuck in frame
 12, without a result. Run 2 took 1,976 s. Run 3 took 1,629 s with the
-invariants of run 2 and is the result in the table above. The response task
-was not run again with the invariants of run 3, so it is not known whether
-more unreachable start states remain.
+invariants of run 2 and is the result in the table above. Run 4, with the
+invariants of run 3, passed every step up to 100 in 1,287 s and was still
+checking step 101 after 1,660 s, when this state was recorded, so it is
+unfinished. It is not known whether more unreachable start states remain.
+
+``mark_control`` took 112 s with the invariants of run 3, beside run 4 and
+one other proof at a load average of about 3.
 
 What the two parts give today is the following. Every invariant in the table
 above holds in every state reached from reset, with faults of every kind and a
