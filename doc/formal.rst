@@ -508,16 +508,17 @@ again.
    * - ``response_bmc`` (``abc bmc3 -c``)
      - bounded
      - 110
-     - FAIL (step 101), from a state that no reset trace reaches
-     - 1,629
+     - FAIL (step 101), start state not yet examined
+     - 1,758
 
 The times are single runs with ``sby -f`` on this state, beside up to two
 other proofs of their own and other SymbiYosys runs, at a load average of
 about 15 on the machine's 8 cores.
 
-The second part is not proven. It was run three times, and each run ended in
-a counterexample at step 101 that starts from a state that no reset trace
-reaches. Each was answered with invariants that the first part proves:
+The second part is not proven. It was run four times, and each run ended in a
+counterexample at step 101. The first three start from states that no reset
+trace reaches, and each was answered with invariants that the first part
+proves:
 
 .. list-table::
    :header-rows: 1
@@ -553,10 +554,10 @@ Run 1 took 2,206 s with ``abc bmc3 -c`` and 2,328 s with
 merging registers from a free start does not pay. A run of ``abc pdr`` with
 the assumptions of run 1 was stopped after about 40 minutes, stuck in frame
 12, without a result. Run 2 took 1,976 s. Run 3 took 1,629 s with the
-invariants of run 2 and is the result in the table above. Run 4, with the
-invariants of run 3, passed every step up to 100 in 1,287 s and was still
-checking step 101 after 1,660 s, when this state was recorded, so it is
-unfinished. It is not known whether more unreachable start states remain.
+invariants of run 2. Run 4, with the invariants of run 3, is the result in
+the table above. It failed ``p7_response_ab`` at step 101 again, and its start
+state has not yet been examined, so it is not known whether it is reached from
+reset.
 
 ``mark_control`` took 112 s with the invariants of run 3, beside run 4 and
 one other proof at a load average of about 3.
@@ -564,9 +565,8 @@ one other proof at a load average of about 3.
 What the two parts give today is the following. Every invariant in the table
 above holds in every state reached from reset, with faults of every kind and a
 failing period of any length (``mark_control``). Each response run passed
-every step up to 100, and each finished run failed at step 101, but no wait
-can reach the bound before step 100, so the passed steps show nothing about
-P7. No response from a
+every step up to 100 and failed at step 101, but no wait
+can reach the bound before step 100, so the passed steps show nothing about P7. No response from a
 state that meets the invariants has been checked through the whole bound, and
 P7 therefore still rests on the bounded tasks of Deadlock freedom.
 
