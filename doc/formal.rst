@@ -565,8 +565,8 @@ one other proof at a load average of about 3.
 What the two parts give today is the following. Every invariant in the table
 above holds in every state reached from reset, with faults of every kind and a
 failing period of any length (``mark_control``). Each response run passed
-every step up to 100 and failed at step 101, but no wait
-can reach the bound before step 100, so the passed steps show nothing about P7. No response from a
+every step up to 100 and failed at step 101, but no wait can reach the bound
+before step 100, so the passed steps show nothing about P7. No response from a
 state that meets the invariants has been checked through the whole bound, and
 P7 therefore still rests on the bounded tasks of Deadlock freedom.
 
