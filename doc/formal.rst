@@ -1186,9 +1186,9 @@ deliveries after a wrap and a retry across one.
 
 P7 is not proven. Of the two-part proof (see P7 in two parts), the invariants
 are proved for a failing period of any length by ``mark_control``, but the
-response part failed at step 101 in each of its three runs, so it holds no
-result. The first two counterexamples start from states that no reset trace
-reaches, and the third is described there. ``deep_p7`` needs a depth of 212 for a failing period that
+response part failed at step 101 in each of its four runs, so it holds no
+result. The first three counterexamples start from states that no reset trace
+reaches, and the start state of the fourth has not been examined. ``deep_p7`` needs a depth of 212 for a failing period that
 reaches a retrain and its init exchange followed by the whole bound, and it
 reached its limit of 4,200 s with every step up to 75 passed, before any
 failing period can reach a retrain (step 82). Interpolation did not finish

@@ -82,7 +82,8 @@ lines under its own name, reports its own result and duration, and fails CI if
 it fails. A mutant is built with the flags and object cache of `make test`, so
 it compiles again only the generated files that its changed line touches.
 One run of `.ci/run` on a clean clone of this state with an empty HOME (before
-the last edits of the documents), on the 8-core machine, passed in 1,411 s
+the read pointer invariants of the P7 proof and the last edits of the
+documents), on the 8-core machine, passed in 1,411 s
 after 7 s of package installation (lint and elab 6 s, testbench build 268 s,
 then formal 1,121 s, test and coverage 787 s and mutants 1,137 s side by
 side). A response run of the P7 proof shared the machine on one core. The
@@ -133,8 +134,9 @@ proofs at a load average of 12 to 16. Its
 script stopped before printing its table, because the script file was edited
 while it ran, so the figures come from the result file of each task. All three
 models were run with `MODEL_TIME_LIMIT=1200`, on a machine with little else
-running, before this state, and the models have not changed since. The synthesis figures are for the netlist before placement, with
-ideal clocks and no wire load, timed on data pins with the reset input
+running, before this state, and the models have not changed since. The
+synthesis figures are for the netlist before placement, with ideal clocks and
+no wire load, timed on data pins with the reset input
 excluded.
 
 ## Layout
@@ -205,9 +207,10 @@ not done.
   k-induction at depth 4), but the response part from any state that meets
   them (`tlr_fv_response.sby`, depth 110, at most 4 PHY stall cycles and a
   retrain answer in the request's first or second cycle) failed at step 101 in
-  three runs of 27 to 37 minutes each. The first two counterexamples start from
-  states that no reset trace reaches and were answered by invariants that
-  `mark_control` proves. The third is described in `doc/formal.rst`.
+  four runs of 27 to 37 minutes each. The first three counterexamples start
+  from states that no reset trace reaches and were answered by invariants that
+  `mark_control` proves. The start state of the fourth has not been examined,
+  so it is not known whether it is reached from reset.
   `deep_p7`, from reset with faults of every kind, reached step 75 of 212 in
   its 4,200 s, so `make formal-deep` fails as a whole. Interpolation and
   `abc pdr` ended undecided. `deep_p7_burst` passes at depth 184 for one fault
@@ -331,7 +334,7 @@ tests, the models and the proofs know of no data corruption or hang.
 
 | Check | Command | Result | State it ran on |
 | --- | --- | --- | --- |
-| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 1,411 s | this state, before the last edits of the documents |
+| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 1,411 s | this state, before the read pointer invariants of `mark_control` and the last edits of the documents |
 | Unit layouts, every net routed, no DRC violation, no negative slack at WC and BC | `make pnr UNITS=tlr_rbuf` | `tlr_rbuf` meets every target | RTL of this state, committed budget table |
 | The same for the six other units | `make pnr` | 6 of 6 meet every target | RTL of Release 1.0, unchanged in those units |
 | Synthesis of the full-size design | `make synth` | 65,388 cells, +246.0 ps | RTL of this state |
