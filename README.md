@@ -127,7 +127,11 @@ fails a test that misses one.
 | Pipeline model | pass | pass (0.19 million states, 65 s) | `make model` |
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
-come from the run of `.ci/run` described above, on this state. `make synth`
+come from the run of `.ci/run` described above, on this state before the read
+pointer invariants joined `mark_control`. After they joined, the tasks of the
+marked-flit and response harnesses in `make formal` were run again one at a
+time with `sby -f`: `mark_control` (134 s), `mark_prove` and `mark_prove_ba`
+pass, and `mark_reach` and `response_reach` reach their witnesses. `make synth`
 and `make gls` ran on the RTL of this state. `make formal-deep` ran as a whole
 on the RTL and deep harness of this state, beside a layout run and other
 proofs at a load average of 12 to 16. Its
