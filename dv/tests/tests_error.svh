@@ -1601,7 +1601,7 @@ task automatic test_request_at_activation();
 endtask
 
 // Retrains answered in the cycle the request rises, at B, A, B and A in turn, with traffic both
-// ways. Each retrain comes from five bad copies of one flit, as in the soak.
+// ways. Each retrain comes from five bad copies of one flit.
 task automatic test_retrain_first_cycle();
   int forced[2];
   int answers[2];
