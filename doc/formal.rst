@@ -51,10 +51,11 @@ You run them with ``make formal-deep``, which calls the same script with
 time limits of 4,200 s (``deep_p7``), 3,600 s (``deep_bmc`` and
 ``deep_p7_burst``) and 1,800 s (the others), and the same rule applies, so a
 task that reaches its limit fails. The script rejects an unknown
-``FORMAL_SET``. The P7 tasks are in the deep set, because ``deep_p7`` needs
-far longer than a CI task may take and its reach task only makes sense beside
-it. The exception is ``deep_p7_answer``, which takes under a minute and runs in
-CI, because it guards the repair of the hang that it found.
+``FORMAL_SET``. The P7 tasks of the deep harness are in the deep set, because
+``deep_p7`` needs far longer than a CI task may take and its reach task only
+makes sense beside it. The exception is ``deep_p7_answer``, which takes under
+a minute and runs in CI, because it guards the repair of the hang that it
+found. The two-part proof of P7 runs in CI.
 
 A reach task asserts the negation of a witness and passes only when the solver
 finds a trace that breaks it. It shows that the bounded task beside it reaches
@@ -104,7 +105,9 @@ Properties
      - deep, marked-flit and response
      - not proven (``deep_p7`` at depth 212 did not finish, see Deadlock
        freedom; of the two-part proof the invariants are proved by induction
-       and the response part is not yet proven, see P7 in two parts)
+       and the two response stages are bounded at 48 cycles from any state
+       that meets them, but a chain of stages is bounded only if the retries
+       stop succeeding without a delivery, see P7 in two parts)
      - ``a_p7_response``
 
 P1 checks a tag that each accepted flit carries in byte 4, so a lost,
@@ -387,11 +390,10 @@ A single bounded run cannot hold a failing period of any length followed by
 the whole response bound, so P7 is split in two. The first part proves
 invariants that every state reached from reset meets, whatever the channel
 did. The second part starts from any state that meets them, keeps the channel
-quiet and checks the response. Every state in which the channel turns quiet
-for good is reached from reset, so it meets the invariants, and the two parts
-together would give P7 for a failing period of any length. Both parts use the
-settings of the P7 tasks: ``RETRY_TIMEOUT`` 8, ``INIT_TIMEOUT`` 28, a hold-off
-of 16 cycles and a response bound of 100.
+quiet and checks the response in two short stages. Every state in which the
+channel turns quiet for good is reached from reset, so it meets the
+invariants. Both parts use the settings of the P7 tasks: ``RETRY_TIMEOUT`` 8,
+``INIT_TIMEOUT`` 28 and a hold-off of 16 cycles.
 
 The first part is the task ``mark_control`` (task ``control`` of
 ``tlr_fv_mark.sby``). It runs the marked-flit harness with both directions
@@ -415,11 +417,17 @@ offer. The task closes by k-induction at depth 4 with bitwuzla.
    * - ``i_retry_closed``, ``i_retry_pending``
      - With no retry open, the try count is 0 and no acknowledge or request
        is pending. A pending request has a try left and no running timer.
+   * - ``i_retry_live``
+     - An active end whose retry is open and not halted has its retry timer
+       running, a request pending, a retrain requested or its activation under
+       way, so the retry cannot wait with nothing to end it.
    * - ``i_halt``
      - A halted retry machine has turned the link fatal or does so in the
        next cycle.
    * - ``i_init_timer``
      - The init timer is below ``INIT_TIMEOUT``.
+   * - ``i_active_fresh``
+     - An active end has left its fresh exchange.
    * - ``i_holdoff_count``, ``i_holdoff_flag``, ``i_holdoff_pair``
      - The hold-off count is at most 16, raises its flag, and is the same at
        both ends.
@@ -439,18 +447,33 @@ offer. The task closes by k-induction at depth 4 with bitwuzla.
      - The replay reads are never stopped, because the SEC-DED model reports
        no error. The buffer waits for the rest of a flit exactly while a new
        flit with beats still to be written is in the transmit head.
-   * - ``i_read_lag``, ``i_target_lag``, ``i_skid_lag``, ``i_read_idle``
-       (``tlr_fv_mark``, one of each for each end)
+   * - ``i_deliver_verdict``
+     - A deliver verdict of the receiver always has its delivery on ``m_rx``
+       starting.
+   * - ``i_read_lag``, ``i_target_lag``, ``i_skid_lag``, ``i_read_idle``,
+       ``i_replay_rest`` (``tlr_fv_mark``, one of each for each end)
      - The replay read pointer is at most 5 numbers behind the write pointer,
        and at most 4 while a first packer beat waits in the skid. A rewind
        target that waits for its boundary in the active state is at most 4
        behind. A read pointer level with the write pointer is at a flit
-       boundary. These hold while neither end is fatal.
+       boundary. The beats still owed to a replayed flit in the transmit head
+       are in the read pipeline or still to be read. These hold while neither
+       end is fatal.
    * - ``i_*`` of ``tlr_fv_mark_flow`` and ``tlr_fv_mark_end``
      - The flow invariants of P1 by induction for both directions at once,
        which cover the SRAM, FIFO and receive-hold contents, the windows and
        the acknowledges in flight. ``i_word_live`` requires the buffer word of
        every number in the window to hold that number.
+   * - ``i_assigned``, ``i_assigned_wr``, ``i_ack_assigned``,
+       ``i_read_assigned``, ``i_target_assigned``, ``i_word_filled``,
+       ``i_fifo_live``, ``i_corr_live``, ``i_sram_word``
+       (``tlr_fv_mark_flow``)
+     - A count of the numbers assigned since reset, up to the first wrap,
+       equals the write pointer, and the acknowledge pointer, the replay read
+       pointer and a held rewind target are not past it. Every buffer word
+       written since reset is non-zero, all four once four numbers are
+       assigned, and so is every first beat in the read pipeline and the
+       replay FIFO.
 
 The second part is ``tlr_fv_response.sby``. It runs the same harness with
 ``RESPONSE`` set as well, under these conditions:
@@ -458,34 +481,215 @@ The second part is ``tlr_fv_response.sby``. It runs the same harness with
 - There is no reset. Every register of the ends, the channel and the harness
   starts free, because the script turns each register without an initial
   value into a free one (``formalff -ff2anyinit``) before any optimisation.
-  Only the response counters, the stall count, the flags that time the PHY's
-  retrain answer and the witness flags start at 0.
+  Only the harness's own counters and flags start at 0.
 - Every assertion that ``mark_control`` proves is assumed in every cycle. This
   is sound, because every state of a trace that starts in a reachable state is
   itself reachable. Nothing else is assumed of the state.
 - The channel drops and corrupts nothing. A flit whose first beat was sent
   before the start keeps the fate that the channel gave it.
-- The PHYs may stall for at most 4 cycles in all, and the response counters
-  do not count a cycle in which either PHY stalls. With longer stalls no bound
+- The PHYs may stall for at most 4 cycles in all, and the stage counters do
+  not count a cycle in which either PHY stalls. With longer stalls no bound
   can hold, because a stalled end with no retry open waits without a timeout.
 - The PHY answers a retrain request in its first or its second cycle, as the
-  solver chooses. The bound of 100 was counted with an answer in the second
-  cycle, so it is not raised.
+  solver chooses.
 - Both packers offer freely, and both marks stay free.
 
-For each direction a counter holds the number of cycles for which the oldest
-flit owed has waited, taken from the owed count of ``tlr_fv_mark_flow``. It
-clears on a delivery or when nothing is owed. ``p7_response_ab`` and
-``p7_response_ba`` assert that it stays below 100 while neither end is fatal.
-A depth of 105 is enough for a response of any length. A wait that reaches
-100 in a longer trace began at most 104 cycles earlier (100 counted cycles and
-at most 4 stall cycles), in a state that meets the invariants, and a run
-started from that state with its counters at 0 counts the same wait. The
-depth of 110 leaves 5 cycles of margin.
+Stages
+^^^^^^
 
-The reach task ``response_reach`` starts with an end in the retrain state and
-a flit owed from A to B, and finds B delivering once both ends are active
-again.
+The response is checked in two stages for the flits that A owes B. The ends
+and the harness are the same for both directions, so the same holds for the
+flits that B owes A. Each stage counts the cycles from its start and asserts
+(``s_stage``) that one of its exits comes within 48 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exit
+     - Condition
+   * - Settled
+     - An end is fatal, B delivers a flit on ``m_rx``, or no flit is owed to
+       B.
+   * - Rise
+     - The count of either end's retry machine, ordered by its retrain count
+       and then its try count, is higher than in the cycle before.
+   * - Retrain
+     - Either end enters the retrain state.
+   * - Both active
+     - Both ends are in the active state.
+   * - Left active
+     - An end has left the active state.
+   * - Stall
+     - Either PHY stalls in this cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Start
+     - Exits
+     - Bound
+     - Depth
+   * - ``response_stage1``
+     - any state that meets the invariants
+     - settled, rise, retrain, stall, both active
+     - 48
+     - 50
+   * - ``response_stage2``
+     - both ends active, a flit owed to B
+     - settled, rise, retrain, stall, left active
+     - 48
+     - 50
+
+The depth holds the bound, the cycle in which a clocked assertion sees its
+values and one cycle of margin. The stages first counted only the cycles
+without a stall, at a depth that also held the 4 stall cycles, and then every
+cycle with the stalls allowed inside the bound. Each step past the bound then
+took ten minutes or more (step 51 of stage 1 took 10.5 minutes, and step 49
+of the second form had not finished after 16), so a stall cycle now ends a
+stage instead, and the chain counts it.
+
+The stages chain as follows. A wait for a flit owed to B starts in a
+reachable state on a quiet channel. Stage 2 runs from it if both ends are
+active, and stage 1 otherwise. Unless the stage ends settled, the state in
+which it ends is reachable and quiet, and the next stage runs from it. A
+stage 1 that ends with both ends active is followed by a stage 2, which ends
+in one of the other exits. These exits can happen only a limited number of
+times between two successes of the retry machines, where a success is a
+retry closed by an in-order flit:
+
+- A retry machine's count falls only on a success, because an escalation
+  clears the try count but raises the retrain count. It has 15 values, so
+  each end has at most 14 rises between two of its successes.
+- An end enters retrain only after its retry machine escalates, which is a
+  rise, or with a request that stood at the start. Each end escalates at
+  most three times between two successes, the third time to fatal.
+- The quiet period holds at most 4 stall cycles.
+- An active end leaves the active state by a retrain or by a restart on the
+  peer's init flit of phase 0. The peer sends such flits only after it
+  entered retrain, or from the start, and the end restarts at most once for
+  each of those periods, because it can only become active again after the
+  peer's phase 1.
+
+Write n for s_A + s_B + 2, where s_A and s_B count the successes of A's and
+B's retries during the wait (the success on the awaited delivery not counted).
+Then the wait holds at most 14n rises, 2n + 2 retrain entries, 2n + 4
+restarts and 4 stalls, one stage that ends with both ends active for each of
+those and one last stage that ends settled: 36n + 22 stages of at most 48
+cycles each. With no success, n is 2, and the bound is 94 stages or 4,512
+cycles.
+
+The stages do not bound s_A and s_B. A retry succeeds on any in-order flit,
+so A's retry can close on B's flits and B's retry on an in-order idle flit
+from A, without the flit owed to B moving. The stages show that the link never
+goes 48 cycles without a settled end, a rise, a retrain, a stall or a change
+of link state, but not that successes without a delivery to B stop. P7 is
+therefore not proven, and its bound of 100 cycles is not reached by this
+argument even where it applies.
+
+Two reach tasks show that each stage starts in its hardest state and still
+reaches an exit. ``response_stage1_reach`` starts with an end in retrain and
+a flit owed to B, and ends with both ends active at step 10 with no
+delivery, rise or retrain on the way. ``response_stage2_reach`` starts at
+B's last try before fatal (retrain count 2, try count 4) with no delivery
+under way, and finds B delivering the flit at step 9, at least
+``RETRY_TIMEOUT`` cycles after the start.
+
+Counterexamples
+^^^^^^^^^^^^^^^
+
+Every counterexample of the second part was classified. A start state that
+no reset trace reaches was excluded with an invariant that the first part
+proves. A trace that goes on to a delivery or an escalation past the bound is
+not a hang, and it was answered by a longer bound or an exit that the chain
+above counts. No trace showed a hang reached from reset, so the RTL was not
+changed.
+
+The single response check ``response_bmc`` (task ``bmc``, bound 100, depth
+110) was run five times, each in 27 to 37 minutes, and failed at step 101
+each time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Start state of the counterexample
+     - Class and answer
+   * - 1
+     - End A's window held a number whose buffer word had never been
+       written. Every replay of that number reached B as a flit of unknown
+       type, and B asked again until it retrained.
+     - Not reached. ``i_word_live``, ``i_tx_clean``
+   * - 2
+     - Both ends held a replayed flit half sent in the transmit head, with no
+       beat left to read. A's replay reads were stopped as after an ECC
+       error, and B's waited for a new flit that was not being written.
+     - Not reached. ``i_replay_running``, ``i_write_open``
+   * - 3
+     - B's replay had read beats 0 and 1 of number 15, which B had not yet
+       written, so its read pointer stood level with the write pointer at
+       beat 2. B's transmit head waited for the third beat and sent nothing.
+     - Not reached. ``i_read_idle``, with ``i_read_lag``, ``i_target_lag``
+       and ``i_skid_lag``
+   * - 4
+     - B's replay FIFO held a first beat of zero, so B replayed a flit of
+       type 0, which A rejected. A, in a non-fresh exchange, timed out, and
+       the retrains and init timeouts that followed at both ends used up the
+       bound.
+     - Not reached. ``i_fifo_live`` and the other invariants of the numbers
+       assigned since reset (table above)
+   * - 5
+     - A was in a fresh exchange with one retrain counted, and B in a
+       non-fresh exchange. Exchanges and retrains at both ends used up the
+       bound.
+     - Not classified. The stages replaced the single check.
+
+The stages were run with their exits and bounds as they stand only at the
+end. Their counterexamples on the way, in order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage, bound
+     - Counterexample
+     - Class and answer
+   * - 2, 32
+     - Both ends active with the fresh flag set, each transmit head holding a
+       replayed flit at beat 2 with nothing left to read, so nothing moved.
+     - Not reached. ``i_replay_rest``, ``i_active_fresh``
+   * - 1, 40
+     - A's transmit head waited in the same way while B, in its exchange,
+       waited for A.
+     - Not reached. ``i_replay_rest``
+   * - 2, 32
+     - B's retry closed at the start on a deliver verdict whose delivery had
+       not started, and no delivery followed.
+     - Not reached. ``i_deliver_verdict``
+   * - 1 and 2, 56 and 72, exits on B's count only
+     - B's retry closed at the start on an in-order idle flit, and A's
+       escalations, retrains and init exchanges that time out when one end
+       restarts late took longer than the bound.
+     - Not a hang. Rises and retrains of either end became exits.
+   * - 2, 56
+     - B active with its retry open, no retry timer running, no request
+       pending and no retrain requested, so B ignored every lost verdict and
+       nothing ended the retry.
+     - Not reached. ``i_retry_live``
+   * - 2, 56
+     - Both ends restarted on fresh init flits in flight at the start, and
+       became active again with no exit on the way.
+     - Not a hang. Leaving the active state became an exit of stage 2.
+   * - 2, 48, rises counted against the start
+     - Both retries closed at the start, so later tries were not counted,
+       and B delivered at step 51.
+     - Not a hang. Every rise of a count became an exit.
+   * - 2, 40
+     - A replayed a whole window of duplicates on a stale request, sent its
+       own retry flits, and B delivered at step 41.
+     - Not a hang. The bound was raised to 48.
+
+Results of the two parts on this state, each a single run with ``sby -f``
+beside other proofs and simulations:
 
 .. list-table::
    :header-rows: 1
@@ -499,93 +703,51 @@ again.
      - induction
      - 4
      - PASS
-     - 112
+     - 92
+   * - ``response_stage1``
+     - bounded
+     - 50
+     - PASS
+     - 215
+   * - ``response_stage2``
+     - bounded
+     - 50
+     - PASS
+     - 309
+   * - ``response_stage1_reach``
+     - reach
+     - 40
+     - REACHED (step 10)
+     - 70
+   * - ``response_stage2_reach``
+     - reach
+     - 40
+     - REACHED (step 9)
+     - 65
    * - ``response_reach``
      - reach
      - 80
      - REACHED (step 12)
-     - 61
-   * - ``response_bmc`` (``abc bmc3 -c``)
-     - bounded
-     - 110
-     - FAIL (step 101), start state not yet examined
-     - 1,758
+     - 62
 
-The times are single runs with ``sby -f`` on this state, beside up to two
-other proofs of their own and other SymbiYosys runs, at a load average of
-about 15 on the machine's 8 cores.
-
-The second part is not proven. It was run four times, and each run ended in a
-counterexample at step 101. The first three start from states that no reset
-trace reaches, and each was answered with invariants that the first part
-proves:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Start state of the counterexample
-     - Invariants added
-   * - 1
-     - End A's window held a number whose buffer word had never been
-       written. Every replay of that number reached B as a flit of unknown
-       type, and B asked again until it retrained.
-     - ``i_word_live``, ``i_tx_clean``
-   * - 2
-     - Both ends held a replayed flit half sent in the transmit head, with no
-       beat left to read. A's replay reads were stopped as after an ECC
-       error, and B's waited for a new flit that was not being written. No
-       flit moved in either direction for 100 cycles.
-     - ``i_replay_running``, ``i_write_open``
-   * - 3
-     - End A was in a non-fresh init exchange (phase 1) and end B was active
-       with a retry open. B's replay had read beats 0 and 1 of number 15,
-       which B had not yet written, so its read pointer stood level with the
-       write pointer at beat 2 and read nothing more. From step 3 B's
-       transmit head waited for the third beat and sent nothing, its retry
-       request included. A's exchange timed out, and the init timeouts and
-       retrains that followed at both ends used up the bound before any flit
-       from A reached B.
-     - ``i_read_idle``, and ``i_read_lag``, ``i_target_lag`` and
-       ``i_skid_lag``, without which its induction does not close
-
-Run 1 took 2,206 s with ``abc bmc3 -c`` and 2,328 s with
-``abc scorr; dc2; bmc3 -c``, which found the same kind of start state, so
-merging registers from a free start does not pay. A run of ``abc pdr`` with
-the assumptions of run 1 was stopped after about 40 minutes, stuck in frame
-12, without a result. Run 2 took 1,976 s. Run 3 took 1,629 s with the
-invariants of run 2. Run 4, with the invariants of run 3, is the result in
-the table above. It failed ``p7_response_ab`` at step 101 again, and its start
-state has not yet been examined, so it is not known whether it is reached from
-reset.
-
-``mark_control`` took 112 s with the invariants of run 3, beside run 4 and
-one other proof at a load average of about 3.
-
-What the two parts give today is the following. Every invariant in the table
-above holds in every state reached from reset, with faults of every kind and a
-failing period of any length (``mark_control``). Each response run passed
-every step up to 100 and failed at step 101, but no wait can reach the bound
-before step 100, so the passed steps show nothing about P7. No response from a
-state that meets the invariants has been checked through the whole bound, and
-P7 therefore still rests on the bounded tasks of Deadlock freedom.
-
-``mark_control`` and ``response_reach`` run in CI. ``response_bmc`` is in no
-task set, because it has not passed, and the ``merged`` and ``pdr`` tasks of
-``tlr_fv_response.sby`` are the engine trials above.
+``mark_control``, the two stages and the three reach tasks run in CI.
+``response_bmc``
+is in no task set, and the ``merged`` and ``pdr`` tasks of
+``tlr_fv_response.sby`` are engine trials of run 1: ``abc scorr; dc2; bmc3
+-c`` found the same kind of start state, and ``abc pdr`` was stopped after
+about 40 minutes in frame 12.
 
 Both parts share the abstractions of the marked-flit harness: the constant
 CRC, the pass-through SEC-DED units, the 16-word SRAM model, payloads that are
 zero apart from the mark, a channel with no delay, one reset at the start, and
 no APB access after the set-up, so no link reset and no injection. In the
 first part the registers without a reset start at zero, as in the other
-harnesses. They cover
-only the settings above, not the pair harness's timeouts or the defaults. The
-second part leaves out stalls beyond its budget of 4 cycles and a retrain
-answer later than the request's second cycle, and a PHY that drops
-``phy_link_up``.
+harnesses. They cover only the settings above, not the pair harness's
+timeouts or the defaults. The second part leaves out stalls beyond its budget
+of 4 cycles, a retrain answer later than the request's second cycle, and a
+PHY that drops ``phy_link_up``.
 
-Two deliberate test bugs were applied, each to a copy of the repository, to
+Three deliberate test bugs were applied, each to a copy of the repository, to
 check that the two-part proof can fail.
 
 .. list-table::
@@ -602,10 +764,17 @@ check that the two-part proof can fail.
        reopens a retry at activation
      - ``mark_control`` fails: the induction step at depth 4 fails at
        ``u_ends.u_a.u_control.i_retry_timer`` (58 s).
+   * - ``tlr_lrsm`` counts its retry timer down only below four tries, so
+       the last try of a retry never times out
+     - ``mark_control`` passes, because every invariant still holds.
+       ``response_stage2`` fails at step 49 (194 s): B sits at its last try
+       with its timer stopped at 2, ignores the lost verdicts that A's flits
+       cause, and nothing rises, retrains or settles.
 
-Both failures are in the first part and come from the induction step, so they
-show that the invariants no longer close, not a trace from reset. The second
-part was not run on either copy.
+The first two failures come from the induction step of the first part, so
+they show that the invariants no longer close, not a trace from reset. The
+stages were not run on those two copies. The third copy is the case that only
+the second part can catch.
 
 Environment and abstractions
 ----------------------------
@@ -1185,10 +1354,13 @@ witness traces of ``mark_reach``, ``deep_wrap`` and ``deep_retry`` show
 deliveries after a wrap and a retry across one.
 
 P7 is not proven. Of the two-part proof (see P7 in two parts), the invariants
-are proved for a failing period of any length by ``mark_control``, but the
-response part failed at step 101 in each of its four runs, so it holds no
-result. The first three counterexamples start from states that no reset trace
-reaches, and the start state of the fourth has not been examined. ``deep_p7`` needs a depth of 212 for a failing period that
+are proved for a failing period of any length by ``mark_control``, and from
+any state that meets them the two response stages show that within 48 cycles
+an end is fatal, B delivers, nothing is owed, a retry machine's count rises, an
+end enters retrain, a PHY stalls or the link state changes. Chained, the stages bound a wait
+only in terms of the number of times the retries close without the awaited
+delivery, and that number is not bounded by any proof. The bound of 100 cycles
+is not reached by the chain even where it applies. ``deep_p7`` needs a depth of 212 for a failing period that
 reaches a retrain and its init exchange followed by the whole bound, and it
 reached its limit of 4,200 s with every step up to 75 passed, before any
 failing period can reach a retrain (step 82). Interpolation did not finish

@@ -17,6 +17,8 @@ set_name=${FORMAL_SET:-ci}
 case "$set_name" in
   ci)
     tasks=(
+      "response_stage2 tlr_fv_response.sby bounded P7 stage 2, from both ends active a delivery, fatal, rise, retrain, stall or restart within 48 cycles"
+      "response_stage1 tlr_fv_response.sby bounded P7 stage 1, from any invariant state a delivery, fatal, rise, retrain, stall or both ends active within 48 cycles"
       "mark_reach   tlr_fv_mark.sby  reach      P1 marked flit delivered after a wrap and a replay"
       "quiet_bmc    tlr_fv_quiet.sby bounded    P6 delivery within 48 cycles of a quiet channel"
       "quiet_reach  tlr_fv_quiet.sby reach      P6 flit accepted while failing, delivered from a replay"
@@ -33,6 +35,8 @@ case "$set_name" in
       "mark_prove_ba tlr_fv_mark.sby induction  P1 from B to A, exactly once and in order, with no depth bound"
       "mark_control tlr_fv_mark.sby  induction  P7 part one, control and flow invariants of both ends at the P7 settings"
       "response_reach tlr_fv_response.sby reach P7 part two starts with an end in retrain and a flit owed, and delivers"
+      "response_stage1_reach tlr_fv_response.sby reach P7 stage 1 starts with an end in retrain and a flit owed, and ends with both ends active"
+      "response_stage2_reach tlr_fv_response.sby reach P7 stage 2 starts at B's last try before fatal, and delivers after a timeout's length"
       "deep_p7_answer tlr_fv_deep.sby bounded   P7 link leaves retrain when the PHY answers a request at once"
       "fifo_depth3  tlr_fv_fifo.sby  induction  FIFO order, count and flags at DEPTH 3"
       "fifo_depth4  tlr_fv_fifo.sby  induction  FIFO order, count and flags at DEPTH 4"

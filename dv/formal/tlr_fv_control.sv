@@ -8,6 +8,7 @@ module tlr_fv_control #(
 
     // Link state and PHY
     input wire [2:0] link_state,
+    input wire       link_activate,
     input wire       retrain_req,
 
     // Programmed values
@@ -43,13 +44,19 @@ module tlr_fv_control #(
 
     // Replay reads
     input wire replay_stopped,
-    input wire write_open
+    input wire write_open,
+
+    // Receive verdict and delivery
+    input wire       deliver_verdict,
+    input wire       out_busy,
+    input wire [1:0] out_beat
 );
 
   localparam [2:0] LINK_DOWN = 3'd0;
   localparam [2:0] LINK_INIT = 3'd1;
   localparam [2:0] LINK_RETRAIN = 3'd3;
   localparam [2:0] LINK_FATAL = 3'd4;
+  localparam [2:0] LINK_ACTIVE = 3'd2;
   localparam [2:0] SRC_NEW = 3'd4;
 
   // Note a retrain state whose request has already fallen
@@ -66,6 +73,8 @@ module tlr_fv_control #(
       if (!retry_open) i_retry_closed : assert (tries == 3'd0 && !ack_seen && !retry_pending);
       if (retry_pending) i_retry_pending : assert (tries < 3'd4 && !retry_timer_run);
       if (halt) i_halt : assert (link_state == LINK_FATAL || lrsm_fatal);
+      if (link_state == LINK_ACTIVE && retry_open && !halt)
+        i_retry_live : assert (retry_timer_run || retry_pending || retrain_req || link_activate);
 
       // Init timer and hold-off
       i_init_timer : assert (init_timer < init_timeout);
@@ -88,6 +97,13 @@ module tlr_fv_control #(
         i_write_open : assert (write_open == (head_valid && head_src == SRC_NEW &&
             (head_fresh ? head_beat != 2'd0 : head_beat != 2'd3)));
 
+      // Start a delivery with every deliver verdict
+      if (link_state != LINK_FATAL && deliver_verdict)
+        i_deliver_verdict : assert (out_busy && out_beat == 2'd0);
+
+      // Active link after a finished exchange
+      if (link_state == LINK_ACTIVE) i_active_fresh : assert (!init_fresh);
+
       // Retrain state and request
       i_retrain_stale : assert (!(stale_reg && link_state == LINK_RETRAIN && !retrain_req));
     end
@@ -101,6 +117,7 @@ bind tlr_top tlr_fv_control #(
     .clk            (clk),
     .rst_n          (rst_n),
     .link_state     (link_state),
+    .link_activate  (link_activate),
     .retrain_req    (phy_retrain_req),
     .retry_timeout  (retry_timeout),
     .init_timeout   (init_timeout),
@@ -126,5 +143,8 @@ bind tlr_top tlr_fv_control #(
     .head_poison    (u_tx.head_poison_reg),
     .out_poison     (u_tx.out_poison_reg),
     .replay_stopped (u_rbuf.stopped_reg),
-    .write_open     (u_rbuf.wr_open_reg)
+    .write_open     (u_rbuf.wr_open_reg),
+    .deliver_verdict(u_rx.deliver_reg),
+    .out_busy       (u_rx.out_busy_reg),
+    .out_beat       (u_rx.out_beat_reg)
 );

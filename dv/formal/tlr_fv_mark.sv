@@ -14,7 +14,10 @@ module tlr_fv_mark #(
     parameter RESPONSE = 0,
     parameter RESPONSE_BOUND = 100,
     // Stall cycles that the PHYs may spend in the quiet period
-    parameter STALL_BUDGET = 4
+    parameter STALL_BUDGET = 4,
+    // Check one stage of the response instead, within STAGE_BOUND cycles
+    parameter STAGE = 0,
+    parameter STAGE_BOUND = 40
 ) (
     input wire clk,
 
@@ -39,6 +42,7 @@ module tlr_fv_mark #(
   localparam [2:0] LINK_ACTIVE = 3'd2;
   localparam [2:0] LINK_RETRAIN = 3'd3;
   localparam [2:0] LINK_FATAL = 3'd4;
+  localparam [2:0] SRC_REPLAY = 3'd3;
 
   // Reset in the first cycle only, or never from a free start
   reg reset_done_reg = 1'b0;
@@ -228,6 +232,23 @@ module tlr_fv_mark #(
       wire held_b = u_ends.u_b.u_rrsm.rewind_pending_reg && !u_ends.u_b.u_rrsm.init_target_reg &&
           u_ends.u_b.link_state == LINK_ACTIVE && !u_ends.u_b.link_activate;
 
+      // Find the rest of a replayed flit in the read pipeline or still to be
+      // read, because the head waits for it with no timeout
+      wire [1:0] head_beat_a = u_ends.u_a.u_tx.head_beat_reg;
+      wire [1:0] head_beat_b = u_ends.u_b.u_tx.head_beat_reg;
+      wire [2:0] piped_a = u_ends.u_a.u_rbuf.fifo_committed[2:0];
+      wire [2:0] piped_b = u_ends.u_b.u_rbuf.fifo_committed[2:0];
+      wire rest_a = u_ends.u_a.u_tx.head_valid_reg && u_ends.u_a.u_tx.head_src_reg == SRC_REPLAY &&
+          head_beat_a != 2'd3;
+      wire rest_b = u_ends.u_b.u_tx.head_valid_reg && u_ends.u_b.u_tx.head_src_reg == SRC_REPLAY &&
+          head_beat_b != 2'd3;
+      wire rest_held_a = piped_a >= 3'd3 - {1'b0, head_beat_a};
+      wire rest_held_b = piped_b >= 3'd3 - {1'b0, head_beat_b};
+      wire rest_read_a = lag_a != 4'd0 &&
+          u_ends.u_a.u_rbuf.rd_beat_reg == head_beat_a + piped_a[1:0] + 2'd1;
+      wire rest_read_b = lag_b != 4'd0 &&
+          u_ends.u_b.u_rbuf.rd_beat_reg == head_beat_b + piped_b[1:0] + 2'd1;
+
       always @(posedge clk) begin
         if (rst_n && !fatal) begin
           i_read_lag_a : assert (lag_a <= READ_LAG);
@@ -240,6 +261,8 @@ module tlr_fv_mark #(
             i_skid_lag_b : assert (lag_b <= TARGET_LAG);
           if (lag_a == 4'd0) i_read_idle_a : assert (u_ends.u_a.u_rbuf.rd_beat_reg == 2'd0);
           if (lag_b == 4'd0) i_read_idle_b : assert (u_ends.u_b.u_rbuf.rd_beat_reg == 2'd0);
+          if (rest_a) i_replay_rest_a : assert (rest_held_a || rest_read_a);
+          if (rest_b) i_replay_rest_b : assert (rest_held_b || rest_read_b);
         end
       end
     end
@@ -286,6 +309,97 @@ module tlr_fv_mark #(
 
       always @(posedge clk) begin
         if (!fatal) w_retrain_start : assert (!(active_again_reg && u_ends.deliver_b));
+      end
+
+      // Order each retry machine's state by its retrain count, then its try
+      // count. Only a success lowers it, so it can rise at most 14 times
+      // between two successes before the end turns fatal.
+      wire [4:0] count_a = {u_ends.u_a.u_lrsm.retrains_reg, u_ends.u_a.u_lrsm.tries_reg};
+      wire [4:0] count_b = {u_ends.u_b.u_lrsm.retrains_reg, u_ends.u_b.u_lrsm.tries_reg};
+      reg [4:0] count_a_reg = 5'd0;
+      reg [4:0] count_b_reg = 5'd0;
+
+      always @(posedge clk) begin
+        count_a_reg <= count_a;
+        count_b_reg <= count_b;
+      end
+
+      // Note a rise of either count since the last cycle
+      wire rise_a = !first_reg && count_a > count_a_reg;
+      wire rise_b = !first_reg && count_b > count_b_reg;
+
+      // Note an end entering retrain, which follows one escalation each, or
+      // a request that stood at the start
+      reg retrain_a_reg = 1'b0;
+      reg retrain_b_reg = 1'b0;
+      wire in_retrain_a = u_ends.u_a.link_state == LINK_RETRAIN;
+      wire in_retrain_b = u_ends.u_b.link_state == LINK_RETRAIN;
+      wire retrain_entry = !first_reg && (in_retrain_a && !retrain_a_reg ||
+          in_retrain_b && !retrain_b_reg);
+
+      always @(posedge clk) begin
+        retrain_a_reg <= in_retrain_a;
+        retrain_b_reg <= in_retrain_b;
+      end
+
+      // End each stage. A stall cycle ends a stage as well, because the
+      // quiet period holds at most STALL_BUDGET of them.
+      wire settled = fatal || u_ends.deliver_b || !owed_ab;
+      wire escalated = rise_a || rise_b || retrain_entry || stall;
+      reg stage_exit;
+
+      always @(*) begin
+        case (STAGE)
+          1: stage_exit = settled || escalated || both_active;
+          2: stage_exit = settled || escalated || !both_active;
+          default: stage_exit = 1'b1;
+        endcase
+      end
+
+      // Start stage 2 with both ends active and a flit owed to B
+      always @(*) begin
+        if (STAGE == 2 && first_reg) assume (both_active && owed_ab);
+      end
+
+      // Count the cycles before the stage ends
+      reg stage_done_reg = 1'b0;
+      reg [7:0] stage_wait_reg = 8'd0;
+      reg stage_active_end_reg = 1'b0;
+
+      always @(posedge clk) begin
+        if (stage_exit && !stage_done_reg) begin
+          stage_done_reg <= 1'b1;
+          stage_active_end_reg <= !settled && !escalated && both_active;
+        end
+        if (!stage_done_reg && !stage_exit && stage_wait_reg != 8'hFF)
+          stage_wait_reg <= stage_wait_reg + 8'd1;
+      end
+
+      always @(posedge clk) begin
+        if (STAGE != 0)
+          s_stage : assert (stage_done_reg || stage_exit || stage_wait_reg < STAGE_BOUND);
+      end
+
+      // Witness each stage from its hardest start: stage 1 from an end in
+      // retrain, ending with both ends active, and stage 2 from B's last try
+      // before it turns fatal, with no delivery under way, ending with the
+      // flit delivered
+      reg hard_start_reg = 1'b0;
+      wire last_try_b = u_ends.u_b.u_lrsm.open_reg && count_b == {2'd2, 3'd4} &&
+          !u_ends.u_b.u_rx.deliver_reg && !u_ends.u_b.u_rx.out_busy_reg &&
+          !u_ends.u_b.u_rx.out_valid_reg;
+      wire hard_start = STAGE == 1 ? retrain_now && owed_ab : last_try_b;
+
+      always @(posedge clk) begin
+        if (first_reg && hard_start) hard_start_reg <= 1'b1;
+      end
+
+      always @(posedge clk) begin
+        if (!fatal) begin
+          w_stage_active : assert (!(hard_start_reg && stage_active_end_reg));
+          w_stage_delivered : assert (!(hard_start_reg && !stage_done_reg && u_ends.deliver_b &&
+              stage_wait_reg >= RETRY_TIMEOUT[7:0]));
+        end
       end
     end
   endgenerate

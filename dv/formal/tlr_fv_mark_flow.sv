@@ -7,6 +7,10 @@
   assign deliver = DELIVER; \
   assign deliver_bit = RX_DATA[MARK_BIT]; \
   assign near_wr = NEAR.u_rbuf.wr_ptr_reg; \
+  assign near_rd = NEAR.u_rbuf.rd_seq_reg; \
+  assign near_wr_start = NEAR.u_rbuf.wr_start; \
+  assign near_target_held = NEAR.u_rrsm.rewind_pending_reg && !NEAR.u_rrsm.init_target_reg; \
+  assign near_target = NEAR.u_rrsm.rewind_seq_reg; \
   assign near_ack = NEAR.u_rbuf.ack_ptr_reg; \
   assign near_window_full = NEAR.u_rbuf.window_full_reg; \
   assign near_wr_first = NEAR.buf_wr_first; \
@@ -97,6 +101,10 @@ module tlr_fv_mark_flow #(
   wire deliver;
   wire deliver_bit;
   wire [SEQ_W-1:0] near_wr;
+  wire [SEQ_W-1:0] near_rd;
+  wire near_wr_start;
+  wire near_target_held;
+  wire [SEQ_W-1:0] near_target;
   wire [SEQ_W-1:0] near_ack;
   wire near_window_full;
   wire near_wr_first;
@@ -311,6 +319,7 @@ module tlr_fv_mark_flow #(
       always @(posedge clk) begin
         if (rst_n && !fatal && entry < near_fifo_count) begin
           i_fifo_word : assert (data[512] ? word_ok(data[39:0]) : data[39:0] == 40'd0);
+          if (data[512]) i_fifo_live : assert (data[39:0] != 40'd0);
           i_fifo_clean : assert (!data[513]);
         end
       end
@@ -338,6 +347,28 @@ module tlr_fv_mark_flow #(
     end
   endgenerate
 
+  // Count the numbers assigned since reset up to a wrap, which tells the
+  // buffer words that have been written. Replay reads only reach assigned
+  // numbers, so they read written words.
+  reg [4:0] assigned_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) assigned_reg <= 5'd0;
+    else if (near_wr_start && assigned_reg != 5'd16) assigned_reg <= assigned_reg + 5'd1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !fatal) begin
+      i_assigned : assert (assigned_reg <= 5'd16);
+      if (assigned_reg < 5'd16) begin
+        i_assigned_wr : assert (near_wr == assigned_reg[3:0]);
+        i_read_assigned : assert (near_wr - near_rd <= near_wr);
+        i_ack_assigned : assert (near_wr - near_ack <= near_wr);
+        if (near_target_held) i_target_assigned : assert (near_wr - near_target <= near_wr);
+      end
+    end
+  end
+
   // Check the buffer words, and that every number in the window has its word
   genvar word;
   generate
@@ -351,6 +382,7 @@ module tlr_fv_mark_flow #(
           i_word : assert (data == 40'd0 || (word_ok(data) && data[5:4] == word &&
               near_wr - 4'd1 - data[7:4] < 4'd4));
           if (live) i_word_live : assert (data != 40'd0 && data[7:4] == near_ack + offset);
+          if (assigned_reg >= 5'd4 || word < assigned_reg) i_word_filled : assert (data != 40'd0);
         end
       end
     end
@@ -414,11 +446,12 @@ module tlr_fv_mark_flow #(
       if (far_in_first) i_in : assert (beat_ok(far_in_data));
       if (near_sram_valid) begin
         i_sram_sof : assert (near_sram_sof == near_ram_first);
-        if (near_sram_sof) i_sram_word : assert (word_ok(near_ram_read));
+        if (near_sram_sof) i_sram_word : assert (word_ok(near_ram_read) && near_ram_read != 40'd0);
       end
       if (near_corr_valid) begin
         i_corr : assert (near_corr_sof ? word_ok(near_corr_data) : near_corr_data == 40'd0);
         i_corr_clean : assert (!near_corr_poison);
+        if (near_corr_sof) i_corr_live : assert (near_corr_data != 40'd0);
       end
       i_fifo_fill : assert ({1'b0, near_fifo_count} + {3'd0, near_sram_valid} +
           {3'd0, near_corr_valid} <= 4'd4);
