@@ -43,7 +43,7 @@ fi
 verilator_coverage --annotate "$build_dir/coverage_annotated" "$build_dir/coverage_merged.dat" \
   >/dev/null
 python3 scripts/coverage_report.py "$build_dir/coverage_merged.dat" dv/coverage/exclusions.txt \
-  dv/checkers >"$report" 2>&1
+  dv/checkers doc/verification.rst >"$report" 2>&1
 report_status=$?
 cat "$report"
 [ "$report_status" -eq 0 ] || status=1

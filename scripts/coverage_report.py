@@ -54,14 +54,144 @@ def read_exclusions(path):
     return exclusions, problems
 
 
+def strip_comments(text):
+    """Blank out // and /* */ comments, keeping line breaks"""
+    text = re.sub(r"/\*.*?\*/", lambda match: re.sub(r"[^\n]", " ", match.group(0)), text,
+                  flags=re.S)
+    return re.sub(r"//[^\n]*", "", text)
+
+
 def declared_covers(folder):
+    """Labelled cover statements of every checker, as (checker, label), and problems"""
     names = set()
+    problems = []
     for path in sorted(pathlib.Path(folder).glob("*.sv")):
-        for text in open(path):
-            match = re.match(r"\s*(c_\w+)\s*:\s*$", text)
-            if match:
-                names.add((path.name, match.group(1)))
-    return names
+        text = strip_comments(path.read_text())
+        for match in re.finditer(r"\b(\w+)\s*:\s*cover\s+(?:property|sequence)\b", text):
+            names.add((path.stem, match.group(1)))
+        for match in re.finditer(r"\bcover\s+(?:property|sequence)\b", text):
+            before = text[:match.start()].rstrip()
+            if not re.search(r"\b\w+\s*:$", before):
+                line = text.count("\n", 0, match.start()) + 1
+                problems.append(f"{path}:{line}: cover statement without a label")
+    return names, problems
+
+
+COVER_ANCHOR = "Cover points are SVA ``cover property`` statements"
+COVER_COLUMNS = ("Cover point", "Checker", "Hits")
+
+
+class TableError(Exception):
+    """A cover table that cannot be read, with the line it stopped at (from 1)"""
+
+    def __init__(self, number, reason):
+        super().__init__(f"line {number}: {reason}" if number else reason)
+
+
+def indent_of(text):
+    return len(text) - len(text.lstrip(" "))
+
+
+def list_table_rows(lines, start):
+    """Rows of the list-table whose directive is on lines[start], as lists of [line, cell text]
+
+    The first row is the header. A cell's continuation lines are joined to its text with single
+    spaces. Raises TableError on a table with other than one header row, and on any line that is
+    not an option, a row, a cell or a cell continuation of a two-level bullet list.
+    """
+    directive = indent_of(lines[start])
+    index = start + 1
+    header_rows = 0
+    while index < len(lines) and lines[index].strip().startswith(":"):
+        if indent_of(lines[index]) <= directive:
+            break
+        option = re.fullmatch(r":([\w-]+):(.*)", lines[index].strip())
+        if not option:
+            raise TableError(index + 1, f"unreadable option {lines[index].strip()!r}")
+        if option.group(1) == "header-rows":
+            if not option.group(2).strip().isdigit():
+                raise TableError(index + 1, f"header-rows is not a number: {option.group(2)!r}")
+            header_rows = int(option.group(2))
+        index += 1
+    if index < len(lines) and lines[index].strip():
+        raise TableError(index + 1, "no blank line after the list-table options")
+
+    rows = []
+    bullet = None
+    cell = None
+    while index < len(lines):
+        text = lines[index]
+        number = index + 1
+        index += 1
+        if not text.strip():
+            continue
+        column = indent_of(text)
+        if column <= directive:
+            break
+        if bullet is None:
+            bullet = column
+        if column == bullet and re.match(r"\* -( |$)", text[column:]):
+            cell = [number, text[column + 3:].strip()]
+            rows.append([cell])
+        elif column == bullet + 2 and re.match(r"-( |$)", text[column:]) and rows:
+            cell = [number, text[column + 1:].strip()]
+            rows[-1].append(cell)
+        elif column >= bullet + 4 and cell is not None:
+            cell[1] = (cell[1] + " " + text.strip()).strip()
+        else:
+            raise TableError(number, f"not a row, cell or cell continuation: {text.strip()!r}")
+    if not rows:
+        raise TableError(start + 1, "the list-table has no rows")
+    if header_rows != 1:
+        raise TableError(start + 1, f"expected one header row, found {header_rows}")
+    return rows
+
+
+def read_cover_table(path):
+    """Cover points of the test plan's table, as {(checker, label): (line, recorded hits)}"""
+    lines = pathlib.Path(path).read_text().expandtabs(8).split("\n")
+    anchors = [number for number, text in enumerate(lines) if COVER_ANCHOR in text]
+    if len(anchors) != 1:
+        raise TableError(None, f"found {len(anchors)} lines with {COVER_ANCHOR!r}, not one")
+    start = None
+    for number in range(anchors[0], len(lines)):
+        if re.match(r"\s*\.\. list-table::", lines[number]):
+            start = number
+            break
+        # A section underline ends the search
+        if number > anchors[0] and re.fullmatch(r"([=\-~^\"'`#*+])\1{2,}", lines[number].strip()):
+            break
+    if start is None:
+        raise TableError(anchors[0] + 1, "no list-table follows in the same section")
+
+    rows = list_table_rows(lines, start)
+    header = [text for _, text in rows[0]]
+    missing = [name for name in COVER_COLUMNS if name not in header]
+    if missing:
+        raise TableError(rows[0][0][0], f"header row lacks column(s) {', '.join(missing)}")
+    where = {name: header.index(name) for name in COVER_COLUMNS}
+    table = {}
+    for row in rows[1:]:
+        number = row[0][0]
+        if len(row) != len(header):
+            raise TableError(number, f"row has {len(row)} cells, the header {len(header)}")
+        point = re.fullmatch(r"``(\w+)``", row[where["Cover point"]][1])
+        checker = re.fullmatch(r"``(\w+)``", row[where["Checker"]][1])
+        hits = row[where["Hits"]][1]
+        if not point:
+            raise TableError(number, f"cover point cell is not one ``name``: "
+                             f"{row[where['Cover point']][1]!r}")
+        if not checker:
+            raise TableError(number, f"checker cell is not one ``name``: "
+                             f"{row[where['Checker']][1]!r}")
+        if not re.fullmatch(r"\d{1,3}(,\d{3})*|-", hits):
+            raise TableError(row[where["Hits"]][0], f"hits cell is not a count or -: {hits!r}")
+        key = (checker.group(1), point.group(1))
+        if key in table:
+            raise TableError(number, f"{point.group(1)} of {checker.group(1)} listed twice "
+                             f"(first on line {table[key][0]})")
+        table[key] = (number, hits)
+    return table
 
 
 def percent(hit, total):
@@ -69,8 +199,8 @@ def percent(hit, total):
 
 
 def main():
-    if len(sys.argv) != 4:
-        sys.exit("usage: coverage_report.py MERGED_DAT EXCLUSIONS CHECKER_FOLDER")
+    if len(sys.argv) != 5:
+        sys.exit("usage: coverage_report.py MERGED_DAT EXCLUSIONS CHECKER_FOLDER TEST_PLAN_RST")
     points, spans = read_points(sys.argv[1])
     exclusions, problems = read_exclusions(sys.argv[2])
     failures = list(problems)
@@ -135,20 +265,57 @@ def main():
     if branch_total < BRANCH_TARGET:
         failures.append(f"branch coverage {branch_total:.1f}% below {BRANCH_TARGET}%")
 
-    # Print the cover points, instances merged
+    # Take the cover points from the test plan's table and match them with the checkers
+    plan_file = sys.argv[4]
+    declared, cover_problems = declared_covers(sys.argv[3])
+    failures += cover_problems
+    try:
+        plan = read_cover_table(plan_file)
+    except TableError as error:
+        plan = None
+        failures.append(f"cover table of {plan_file}: {error}")
+    if plan is not None:
+        checkers_of = collections.defaultdict(list)
+        for checker, label in declared:
+            checkers_of[label].append(checker)
+        for checker, label in sorted(set(plan) - declared):
+            elsewhere = sorted(checkers_of[label])
+            where = (f"declared in {', '.join(elsewhere)}, not in {checker}" if elsewhere else
+                     "declared in no checker")
+            failures.append(f"cover point {label} of {checker} in the cover table (line "
+                            f"{plan[(checker, label)][0]} of {plan_file}) is {where}")
+        for checker, label in sorted(declared - set(plan)):
+            failures.append(f"cover point {label} declared in {checker} is not in the cover table "
+                            f"of {plan_file}")
+        print()
+        print(f"cover table of {plan_file}: {len(plan)} points, {len(declared)} declared in "
+              f"{sys.argv[3]}, {len(set(plan) & declared)} in both")
+
+    # Print the cover points of the table, instances merged, with the table's recorded hits
     covers = collections.defaultdict(int)
     for (kind, file_name, line, label, _), count in points.items():
         if kind == "v_user":
-            covers[(pathlib.Path(file_name).name, label)] += count
+            covers[(pathlib.Path(file_name).stem, label)] += count
+    listed = sorted(plan) if plan is not None else sorted(declared)
     print()
-    print(f"{'cover point':34s} {'checker':22s} {'hits':>9s}")
-    for (checker, label), count in sorted(covers.items()):
-        print(f"{label:34s} {checker:22s} {count:9d}")
+    print(f"{'cover point':34s} {'checker':22s} {'hits':>9s} {'plan':>9s}")
+    for checker, label in listed:
+        recorded = plan[(checker, label)][1] if plan is not None else "?"
+        if (checker, label) not in covers:
+            print(f"{label:34s} {checker:22s} {'no record':>9s} {recorded:>9s}")
+            if (checker, label) in declared:
+                failures.append(f"cover point {label} in {checker} left no record")
+            continue
+        count = covers[(checker, label)]
+        print(f"{label:34s} {checker:22s} {count:9d} {recorded:>9s}")
         if count == 0:
             failures.append(f"cover point {label} in {checker} not hit")
-    for checker, label in sorted(declared_covers(sys.argv[3]) - set(covers)):
-        failures.append(f"cover point {label} in {checker} left no record")
-    print(f"{len(covers)} cover points")
+    for checker, label in sorted(set(covers) - set(listed) - declared):
+        failures.append(f"cover point {label} in {checker} was recorded but is not in the cover "
+                        f"table")
+    hit = sum(1 for key in listed if covers.get(key, 0) > 0)
+    source = "the test plan's cover table" if plan is not None else "the checkers"
+    print(f"{hit} of {len(listed)} cover points of {source} hit")
 
     print()
     for failure in failures:

@@ -177,6 +177,8 @@ module tlr_tb;
   // PHY and channels
   tlr_tb_phy u_phy (
       .clk           (clk),
+      .rst_n_a       (rst_n_a),
+      .rst_n_b       (rst_n_b),
       .retrain_req_a (retrain_req_a),
       .retrain_req_b (retrain_req_b),
       .link_up_a     (link_up_a),

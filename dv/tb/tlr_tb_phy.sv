@@ -2,6 +2,8 @@
 
 module tlr_tb_phy (
     input wire clk,
+    input wire rst_n_a,
+    input wire rst_n_b,
 
     input  wire retrain_req_a,
     input  wire retrain_req_b,
@@ -30,33 +32,40 @@ module tlr_tb_phy (
 
   int errors = 0;
   string first_error = "";
-  int retrains_a = 0;
-  int retrains_b = 0;
-  int first_answers_a = 0;
-  int first_answers_b = 0;
   int drops = 0;
+
+  // Retrains requested and answered in the request's first cycle, per end (0 for A, 1 for B)
+  int retrains[2] = '{0, 0};
+  int first_answers[2] = '{0, 0};
 
   int phase_a;
   int phase_b;
   longint cycle = 0;
   int drop_left = 0;
-  int retrain_left_a = 0;
-  int retrain_left_b = 0;
-  bit armed_a = 1'b1;
-  bit armed_b = 1'b1;
   int stall_left_a = 0;
   int stall_left_b = 0;
   int hold_left_b = 0;
-  int next_delay_a = 0;
-  int next_delay_b = 0;
-  bit done_late_a;
-  bit done_late_b;
-  bit answer_first_a;
-  bit answer_first_b;
+
+  // Retrain state per end: cycles left to the answer of a retrain in progress, a request may
+  // start a retrain (cleared by an answer until the request falls), the drawn delay of the next
+  // answer, an answer due now from a countdown, and an answer due in a request's first cycle
+  int retrain_left[2] = '{0, 0};
+  bit armed[2] = '{1'b1, 1'b1};
+  int next_delay[2] = '{0, 0};
+  bit done_late[2];
+  bit answer_first[2];
+
+  // An end's phy_retrain_req counts from the cycle after the first clock edge at which its rst_n
+  // is high, the first cycle in which the end can have raised it. Before that, from the start of
+  // a run and from the cycle in which its rst_n falls, the request is ignored, the end gets no
+  // answer, and its reset cancels a retrain in progress without an answer.
+  bit [1:0] rst_n_last = 2'b00;
+  wire [1:0] running = {rst_n_b, rst_n_a} & rst_n_last;
+  wire [1:0] retrain_req = {retrain_req_b, retrain_req_a} & running;
 
   // Answer a request in the cycle it rises when its delay is 0
-  assign retrain_done_a = done_late_a || (retrain_req_a && answer_first_a);
-  assign retrain_done_b = done_late_b || (retrain_req_b && answer_first_b);
+  assign retrain_done_a = running[0] && (done_late[0] || (retrain_req[0] && answer_first[0]));
+  assign retrain_done_b = running[1] && (done_late[1] || (retrain_req[1] && answer_first[1]));
 
   initial begin
     string mode;
@@ -78,10 +87,8 @@ module tlr_tb_phy (
     $display("phy: stall mode %0d, phases %0d and %0d", stall_mode, phase_a, phase_b);
     link_up_a = 1'b0;
     link_up_b = 1'b0;
-    done_late_a = 1'b0;
-    done_late_b = 1'b0;
-    answer_first_a = 1'b0;
-    answer_first_b = 1'b0;
+    done_late = '{1'b0, 1'b0};
+    answer_first = '{1'b0, 1'b0};
     tx_ready_a = 1'b0;
     tx_ready_b = 1'b0;
     flush_ab = 1'b1;
@@ -106,13 +113,52 @@ module tlr_tb_phy (
   // Draw the answer delay of every retrain from now on
   function automatic void random_answers();
     answer_random = 1'b1;
-    next_delay_a  = draw_delay();
-    next_delay_b  = draw_delay();
+    for (int e = 0; e < 2; e++) next_delay[e] = draw_delay();
   endfunction
 
-  function automatic int answer_delay(bit end_b);
+  function automatic int answer_delay(int e);
     if (!answer_random) return retrain_cycles;
-    return end_b ? next_delay_b : next_delay_a;
+    return next_delay[e];
+  endfunction
+
+  // One cycle of an end's retrain handling: start a retrain on a new request, or note an answer
+  // given in the request's first cycle, then count the retrain down. Returns 1 when its answer
+  // is due in the next cycle. An end in reset cancels its retrain.
+  function automatic bit retrain_step(int e);
+    string name;
+    name = e ? "B" : "A";
+    if (!running[e] && retrain_left[e] > 0) begin
+      $display("[cycle %0d] phy: end %s reset, retrain cancelled %0d cycle(s) before its answer",
+               cycle, name, retrain_left[e]);
+      retrain_left[e] = 0;
+    end
+    if (!retrain_req[e]) armed[e] = 1'b1;
+    if (retrain_req[e] && armed[e] && retrain_left[e] == 0) begin
+      retrains[e]++;
+      if (answer_first[e]) begin
+        armed[e] = 1'b0;
+        first_answers[e]++;
+        $display("[cycle %0d] phy: end %s retrain answered in its first cycle", cycle, name);
+      end else begin
+        retrain_left[e] = answer_delay(e) > 0 ? answer_delay(e) : 1;
+        if (answer_random)
+          $display(
+              "[cycle %0d] phy: end %s retrain answered after %0d cycle(s)",
+              cycle,
+              name,
+              retrain_left[e]
+          );
+      end
+      if (answer_random) next_delay[e] = draw_delay();
+    end
+    if (retrain_left[e] > 0) begin
+      retrain_left[e]--;
+      if (retrain_left[e] == 0) begin
+        armed[e] = 1'b0;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Hold B's transmit ready low for a few cycles, which moves B's flit
@@ -144,72 +190,27 @@ module tlr_tb_phy (
 
   always @(posedge clk) begin
     bit down;
-    bit done_a;
-    bit done_b;
+    bit retraining;
+    bit done[2];
 
     cycle++;
-    done_a = 1'b0;
-    done_b = 1'b0;
 
-    // Start retrains, or note an answer given in the request's first cycle
-    if (!retrain_req_a) armed_a = 1'b1;
-    if (!retrain_req_b) armed_b = 1'b1;
-    if (retrain_req_a && armed_a && retrain_left_a == 0) begin
-      retrains_a++;
-      if (answer_first_a) begin
-        armed_a = 1'b0;
-        first_answers_a++;
-        $display("[cycle %0d] phy: end A retrain answered in its first cycle", cycle);
-      end else begin
-        retrain_left_a = answer_delay(1'b0) > 0 ? answer_delay(1'b0) : 1;
-        if (answer_random)
-          $display("[cycle %0d] phy: end A retrain answered after %0d cycle(s)", cycle,
-                   retrain_left_a);
-      end
-      if (answer_random) next_delay_a = draw_delay();
-    end
-    if (retrain_req_b && armed_b && retrain_left_b == 0) begin
-      retrains_b++;
-      if (answer_first_b) begin
-        armed_b = 1'b0;
-        first_answers_b++;
-        $display("[cycle %0d] phy: end B retrain answered in its first cycle", cycle);
-      end else begin
-        retrain_left_b = answer_delay(1'b1) > 0 ? answer_delay(1'b1) : 1;
-        if (answer_random)
-          $display("[cycle %0d] phy: end B retrain answered after %0d cycle(s)", cycle,
-                   retrain_left_b);
-      end
-      if (answer_random) next_delay_b = draw_delay();
-    end
-
-    // Count down retrains
-    if (retrain_left_a > 0) begin
-      retrain_left_a--;
-      if (retrain_left_a == 0) begin
-        done_a  = 1'b1;
-        armed_a = 1'b0;
-      end
-    end
-    if (retrain_left_b > 0) begin
-      retrain_left_b--;
-      if (retrain_left_b == 0) begin
-        done_b  = 1'b1;
-        armed_b = 1'b0;
-      end
-    end
+    // Start and count down retrains, end A first
+    for (int e = 0; e < 2; e++) done[e] = retrain_step(e);
+    rst_n_last <= {rst_n_b, rst_n_a};
 
     // Drive link status
     if (drop_left > 0) drop_left--;
     down = drop_left > 0 || !link_enable;
-    link_up_a <= !down && !(retrain_left_b > 0 && retrain_left_a == 0);
-    link_up_b <= !down && !(retrain_left_a > 0 && retrain_left_b == 0);
-    done_late_a <= done_a;
-    done_late_b <= done_b;
-    answer_first_a <= armed_a && retrain_left_a == 0 && answer_delay(1'b0) == 0;
-    answer_first_b <= armed_b && retrain_left_b == 0 && answer_delay(1'b1) == 0;
-    flush_ab <= down || retrain_left_a > 0 || retrain_left_b > 0;
-    flush_ba <= down || retrain_left_a > 0 || retrain_left_b > 0;
+    retraining = retrain_left[0] > 0 || retrain_left[1] > 0;
+    link_up_a <= !down && !(retrain_left[1] > 0 && retrain_left[0] == 0);
+    link_up_b <= !down && !(retrain_left[0] > 0 && retrain_left[1] == 0);
+    for (int e = 0; e < 2; e++) begin
+      done_late[e] <= done[e];
+      answer_first[e] <= armed[e] && retrain_left[e] == 0 && answer_delay(e) == 0;
+    end
+    flush_ab <= down || retraining;
+    flush_ba <= down || retraining;
 
     // Take beats 15 cycles in 16, or in bursts
     if (stall_mode == STALL_BURST) begin

@@ -573,6 +573,8 @@ task automatic test_csr_same_cycle();
   int offset;
   int seq;
   logic [31:0] log;
+  // Keep the PHY ready high, because its stalls move the event by a cycle or two between probes
+  u_phy.stall_mode = u_phy.STALL_NONE;
   error_bring_up();
   send_and_settle(10, 10);
 

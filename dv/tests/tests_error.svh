@@ -364,6 +364,35 @@ task automatic corrupt_copies(input bit to_b, input int seq, input int copies);
   end
 endtask
 
+// Force a retrain of one end
+// Up to the given number of copies of one flit are damaged, and the rest are cancelled once the
+// end raises phy_retrain_req. A bad copy that arrives while an earlier retry still waits for its
+// acknowledge is only counted, so four tries can take more than four bad copies.
+task automatic force_retrain(input int receiver, input int copies, input string label,
+                             input string copies_text, input string tail, output int seq,
+                             output bit ok);
+  int waited = 0;
+  string name;
+  name = end_name(receiver);
+  seq  = (receiver ? int'(u_ref_a.wr_ptr) : int'(u_ref_b.wr_ptr)) + 2;
+  seq &= 255;
+  $display("[cycle %0d] %s: corrupt %s of flit %0d to end %s%s", cycle, label, copies_text, seq,
+           name, tail);
+  if (receiver) u_chan_ab.corrupt_seq_copies(seq, copies);
+  else u_chan_ba.corrupt_seq_copies(seq, copies);
+  while (!(receiver ? retrain_req_b : retrain_req_a) && waited < 50_000) begin
+    @(posedge clk);
+    waited++;
+  end
+  u_chan_ab.cancel_seq_requests();
+  u_chan_ba.cancel_seq_requests();
+  ok = waited < 50_000;
+  expect_that(
+      ok, $sformatf(
+      "%s: end %s did not retrain after up to %0d bad copies of flit %0d", label, name, copies, seq
+      ));
+endtask
+
 // Hold an end's PHY ready low for a number of cycles
 task automatic hold_ready(input int e, input int cycles);
   if (e) force u_phy.tx_ready_b = 1'b0;
@@ -649,12 +678,15 @@ task automatic test_retry_across_wrap();
 endtask
 
 // Repeated and overlapping requests: lost acknowledges make the receiver time out and ask again
+// A sends enough flits to outlast the fourth round, whose flit is three past the last one sent.
+// With 400, A had sent its last flit before the fourth round in most seeds, so that round damaged
+// nothing and the test saw only seven requests.
 task automatic test_repeated_requests();
   int seq;
   error_bring_up();
   set_retry_timeout(100);
   send_and_settle(80, 0);
-  u_agent_a.start_random(400, 1'b1);
+  u_agent_a.start_random(800, 1'b1);
   u_agent_b.start_random(200, 1'b1);
   for (int round = 0; round < 4; round++) begin
     wait_cycles(300);
@@ -1272,8 +1304,7 @@ task automatic test_init_no_extra_retry(input int event_kind, input string name)
     int waited;
     int seq;
     int down;
-    retrains[0] = u_phy.retrains_a;
-    retrains[1] = u_phy.retrains_b;
+    retrains = u_phy.retrains;
 
     // Keep both agents offering through the retry that leads to the retrain
     flits = event_kind == INIT_EVENT_RETRAIN ? 400 : 160;
@@ -1340,13 +1371,13 @@ task automatic test_init_no_extra_retry(input int event_kind, input string name)
       reg_expect(e, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, replays[e] + 1,
                  {what, ": one replay at activation"});
     end
-    expect_that(u_phy.retrains_a == retrains[0] && u_phy.retrains_b == retrains[1] +
+    expect_that(u_phy.retrains[0] == retrains[0] && u_phy.retrains[1] == retrains[1] +
                     (event_kind == INIT_EVENT_RETRAIN), $sformatf(
                 "%s round %0d: %0d and %0d retrains, %0d and %0d expected",
                 name,
                 round,
-                u_phy.retrains_a - retrains[0],
-                u_phy.retrains_b - retrains[1],
+                u_phy.retrains[0] - retrains[0],
+                u_phy.retrains[1] - retrains[1],
                 0,
                 event_kind == INIT_EVENT_RETRAIN
                 ));
@@ -1601,7 +1632,7 @@ task automatic test_request_at_activation();
 endtask
 
 // Retrains answered in the cycle the request rises, at B, A, B and A in turn, with traffic both
-// ways. Each retrain comes from five bad copies of one flit.
+// ways. Each retrain comes from up to five bad copies of one flit (force_retrain).
 task automatic test_retrain_first_cycle();
   int forced[2];
   int answers[2];
@@ -1622,41 +1653,27 @@ task automatic test_retrain_first_cycle();
     int receiver;
     int seq;
     int waited;
+    bit ok;
     receiver = round % 2 == 0 ? 1 : 0;
     wait_cycles(400);
 
     // Drive the receiver's retry to a retrain
-    answers[0] = u_phy.first_answers_a;
-    answers[1] = u_phy.first_answers_b;
-    retrains[0] = u_phy.retrains_a;
-    retrains[1] = u_phy.retrains_b;
-    seq = (receiver ? int'(u_ref_a.wr_ptr) : int'(u_ref_b.wr_ptr)) + 2;
-    seq &= 255;
-    $display("[cycle %0d] round %0d: corrupt five copies of flit %0d to end %s", cycle, round, seq,
-             end_name(receiver));
-    if (receiver) u_chan_ab.corrupt_seq_copies(seq, 5);
-    else u_chan_ba.corrupt_seq_copies(seq, 5);
-    waited = 0;
-    while (!(receiver ? retrain_req_b : retrain_req_a) && waited < 50_000) begin
-      @(posedge clk);
-      waited++;
-    end
-    u_chan_ab.cancel_seq_requests();
-    u_chan_ba.cancel_seq_requests();
-    expect_that(waited < 50_000, $sformatf("round %0d: end %s did not retrain", round, end_name(
-                receiver)));
-    if (waited >= 50_000) break;
+    answers  = u_phy.first_answers;
+    retrains = u_phy.retrains;
+    force_retrain(receiver, 5, $sformatf("round %0d", round), "five copies", "", seq, ok);
+    if (!ok) break;
     forced[receiver]++;
     for (int e = 0; e < 2; e++) inits[e] = watch_count[e][SIDE_TX][FLIT_INIT];
 
     // Check the answer once the PHY has taken it
     wait_cycles(2);
-    expect_that((receiver ? u_phy.first_answers_b : u_phy.first_answers_a) == answers[receiver] + 1,
-                $sformatf("round %0d: end %s retrain not answered in its first cycle", round,
-                          end_name(receiver)));
-    expect_that(u_phy.retrains_a + u_phy.retrains_b == retrains[0] + retrains[1] + 1, $sformatf(
+    expect_that(
+        u_phy.first_answers[receiver] == answers[receiver] + 1, $sformatf(
+        "round %0d: end %s retrain not answered in its first cycle", round, end_name(receiver)));
+    expect_that(u_phy.retrains[0] + u_phy.retrains[1] == retrains[0] + retrains[1] + 1, $sformatf(
                 "round %0d: %0d retrains at A and %0d at B, expected one at %s", round,
-                u_phy.retrains_a - retrains[0], u_phy.retrains_b - retrains[1],
+                u_phy.retrains[0] - retrains[0],
+                u_phy.retrains[1] - retrains[1],
                 end_name(receiver)));
 
     // Wait for both ends to send init flits and come back
@@ -1685,7 +1702,7 @@ task automatic test_retrain_first_cycle();
   for (int e = 0; e < 2; e++) begin
     reg_read(e, ADDR_CNT_RETRAIN, value);
     $display("retrain first cycle: end %s retrained %0d times, %0d forced, %0d in the first cycle",
-             end_name(e), value, forced[e], e ? u_phy.first_answers_b : u_phy.first_answers_a);
+             end_name(e), value, forced[e], u_phy.first_answers[e]);
     expect_that(value == forced[e] && forced[e] == 2, $sformatf(
                 "end %s counted %0d retrains for %0d forced", end_name(e), value, forced[e]));
   end

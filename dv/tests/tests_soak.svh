@@ -43,26 +43,12 @@ task automatic soak_wait_active(input string what);
 endtask
 
 // Corrupt copies of one flit until its receiver retrains once
-// Five bad copies are not always enough, because a copy that arrives while an earlier retry
-// still waits for its acknowledge is only counted. Up to ten are asked for, and the rest are
-// cancelled at the request.
+// Five bad copies are not always enough (see force_retrain), so up to ten are asked for, and the
+// rest are cancelled at the request.
 task automatic soak_retrain(input int receiver);
   int seq;
-  int waited = 0;
-  seq = receiver ? int'(u_ref_a.wr_ptr) + 2 : int'(u_ref_b.wr_ptr) + 2;
-  seq &= 255;
-  $display("[cycle %0d] soak: corrupt copies of flit %0d to end %s until it retrains", cycle, seq,
-           end_name(receiver));
-  if (receiver) u_chan_ab.corrupt_seq_copies(seq, 10);
-  else u_chan_ba.corrupt_seq_copies(seq, 10);
-  while (!(receiver ? u_b.phy_retrain_req : u_a.phy_retrain_req) && waited < 50_000) begin
-    @(posedge clk);
-    waited++;
-  end
-  u_chan_ab.cancel_seq_requests();
-  u_chan_ba.cancel_seq_requests();
-  expect_that(waited < 50_000, $sformatf(
-              "end %s did not retrain after ten bad copies of flit %0d", end_name(receiver), seq));
+  bit ok;
+  force_retrain(receiver, 10, "soak", "copies", " until it retrains", seq, ok);
   $display("[cycle %0d] soak: end %s retrains", cycle, end_name(receiver));
   soak_note_disturbance();
   soak_retrains_at[receiver]++;
@@ -218,8 +204,7 @@ task automatic test_soak();
     reg_expect(e, ADDR_CNT_ECC_UNCORR, 32'hFFFF_FFFF, 0, "no uncorrectable word");
     reg_read(e, ADDR_CNT_RETRAIN, value);
     $display("soak: end %s retrained %0d times, %0d forced, %0d answered in the first cycle",
-             end_name(e), value, soak_retrains_at[e],
-             e ? u_phy.first_answers_b : u_phy.first_answers_a);
+             end_name(e), value, soak_retrains_at[e], u_phy.first_answers[e]);
     expect_that(value >= soak_retrains_at[e], $sformatf(
                 "end %s counted %0d retrains for %0d forced", end_name(e), value,
                 soak_retrains_at[e]));
