@@ -47,6 +47,14 @@ cycle after the request rises to the cycle before the answer. At delays 0 and
 peer's link then stays up, no beat is discarded, and the peer learns of the
 retrain only from the ``phase`` 0 init flits of the end that retrained.
 
+The model takes the ``rst_n`` of each end and ignores that end's
+``phy_retrain_req`` while ``rst_n`` is low and in the cycle in which it rises.
+Such a request starts no retrain, is not counted and gets no
+``phy_retrain_done``, so the random value of the request's register before the
+first reset gets no answer either. A reset of one end cancels its retrain in
+progress without an answer, because the specification allows
+``phy_retrain_done`` only while the request is high.
+
 The soak draws the delay of each retrain on its own, as below, with
 ``retrain_cycles`` at 200. The weight on 0 and 1 is there because only these
 delays keep the peer's link up, and only 0 takes the retraining end out of
@@ -259,7 +267,8 @@ Features
        each
      - ``rst_one_end_a``, ``rst_one_end_b``, ``rst_link_reset``,
        ``rst_first_cycle``, ``rst_link_reset_after_fatal``,
-       ``rst_one_end_holdoff``, ``case_link_reset_stale_init``
+       ``rst_one_end_holdoff``, ``rst_during_retrain``,
+       ``case_link_reset_stale_init``
      - ``a_reset_quiet``, ``a_reset_to_down``, ``a_link_reset``,
        ``pready_reset``, ``a_holdoff_unheard``, ``a_holdoff_drops_init``
      - ``c_apb_after_rst_n``, ``c_apb_after_link_reset``, ``c_fatal_to_down``,
@@ -327,7 +336,8 @@ events they caused.
      - ``cov_init_window``, ``cov_fatal_causes_together``
      - ``c_init_window_error``, ``c_fatal_init_window``
    * - Fatal cause 5, fresh phase 0 init flit after traffic
-     - ``rst_one_end_a``, ``rst_one_end_b``, ``cov_peer_reset_in_init``
+     - ``rst_one_end_a``, ``rst_one_end_b``, ``rst_during_retrain``,
+       ``cov_peer_reset_in_init``
      - ``c_fatal_peer_reset``, ``c_init_to_fatal``
    * - Fatal cause 6, uncorrectable ECC error
      - ``err_ecc_double``, ``csr_ecc_double``, ``cov_events_together``
@@ -470,6 +480,12 @@ events*) is checked as below.
      - ``case_ack_during_replay``, ``err_spurious_request``
      - ``a_ack_keeps_replay``, ``c_ack_in_replay`` (not reached by
        ``case_ack_during_replay``)
+
+``csr_same_cycle`` measures the offset of each register event from B's retry
+request once and then places its accesses at that offset, so it turns the PHY
+model's stalls off. With the default stall pattern the offset moved by a cycle
+or two between events, and seed 209 failed. Without stalls, seeds 201 to 230
+pass.
 
 Design review cases
 -------------------
@@ -919,6 +935,40 @@ the link to come back after a link reset of B alone. In the run, 27 ``phase`` 1
 init flits of B reached A in its hold-off. Before the hold-off after ``rst_n``,
 the same case expected A to take those flits and declare fatal itself.
 
+Reset of an end in retrain
+--------------------------
+
+``rst_during_retrain`` (seed 310) resets an end by ``rst_n`` while its
+``phy_retrain_req`` is high. The test sets the PHY model's answer delay to
+5,000 cycles, so the request is still waiting for its answer when the reset
+comes, and the model cancels the retrain at the reset. With both agents sending
+and a retry timeout of 200 cycles, the channel damages five copies of one flit
+to A until A retrains, and 10 to 30 cycles later the test resets A for four
+cycles. Once the link is back it does the same to B. After each reset the test
+acts as software and link resets the fatal peer. The test fails unless all of
+these hold:
+
+- ``s_tx_ready``, ``m_phy_tx_valid``, ``m_rx_valid``, ``phy_retrain_req``,
+  ``s_apb_pready`` and ``irq`` are low in each of the four reset cycles, the
+  first included;
+- an APB write to ``INT_MASK`` completes in the first cycle after the reset and
+  takes effect, and ``CNT_RETRAIN`` then reads 0;
+- the peer declares fatal with cause 5 and pointers that the models accept,
+  and the reset end waits fresh in init;
+- both ends are active again, every accepted flit is delivered exactly once and
+  in order or was lost to the reset, and 50 new flits each way are then
+  delivered;
+- the reset end counts no fatal error and no retrain after its reset, and the
+  peer counts one fatal error.
+
+Seed 310 passes, and so do seeds 311 to 320, run by hand. On a copy of the RTL
+whose ``phy_retrain_req`` is not gated with ``rst_n``, all eleven seeds fail in
+the first reset cycle of A (cycle 1992 in seed 310) with ``end A reset cycle 1:
+phy_retrain_req high with rst_n low``, because the request's register holds
+its value until the first clock edge of the reset. The reset check that runs
+in every test reports the same cycle. The reference model checks the reset
+rule only from the second reset cycle, so it does not see this.
+
 Formal properties
 -----------------
 
@@ -948,8 +998,11 @@ and the proof depth of each.
      - ``make formal``, only after a failing period of at most 12 cycles
    * - After a failing period of any length, the oldest owed flit is delivered
        within a bound or an end is fatal
-     - ``make formal-deep``, bounded at 60 cycles, which is short of the bound,
-       so not proven
+     - ``make formal``, invariants by induction (``mark_control``) and two
+       response stages of 48 cycles from any state that meets them, whose
+       chain is bounded only in the number of retry successes without a
+       delivery, so not proven. ``make formal-deep``, bounded at 60 cycles
+       from reset, which is short of the bound
 
 Each property also has a concurrent SVA twin that runs in every test of
 ``make test``: ``a_p1_order``, ``a_p2_header``, ``a_p2_beat_order``,
@@ -1192,20 +1245,26 @@ The recovery figures of seeds with a channel longer than 64 cycles are above
 168 cycles, as two channel delays plus 40 cycles allow, and are not checked
 against the target. The table is from one ``make test`` run on two jobs with
 the drawn answer delays, not from ``.ci/run``. The answer column leaves out the
-request that the model can see in the first cycle of a run, from the random
-initial value of ``phy_retrain_req`` before reset, which it answers like any
-other. Seven seeds answered a retrain in the request's first cycle, and six
-in its second. The seeds at 64 cycles each way and ``soak_fill`` recovered
+request that the model of that run could see in the first cycle, from the
+random initial value of ``phy_retrain_req`` before reset, and answered like any
+other, which took one drawn delay. The model now ignores that request (see
+`PHY model`_). Seven seeds answered a retrain in the request's first cycle, and
+six in its second. The seeds at 64 cycles each way and ``soak_fill`` recovered
 from 545 single errors in at most 164 cycles (seed 1017).
 
 Cover points
 ------------
 
 Cover points are SVA ``cover property`` statements in the bound checkers, so
-each counts once per instance that reaches it. ``make coverage`` adds the hits
-of both ends and both benches, fails on any point that was not hit, and fails
-on a point declared in a checker that left no record. The hits below are those
-of the ``make coverage`` run of ``.ci/run`` on this repository.
+each counts once per instance that reaches it. ``make coverage`` takes the list
+of cover points from the table below (``scripts/coverage_report.py``), adds the
+hits of both ends and both benches, and fails on any point that was not hit or
+left no record. It also fails when the table and the checkers differ, on a
+point of the table that its checker does not declare and on a labelled cover
+statement of a checker that the table leaves out, on a cover statement without
+a label, and on any row of the table that it cannot parse. The hits below are
+those of the ``make coverage`` run of ``.ci/run`` on this repository, and the
+report prints them beside the hits of its own run.
 
 .. list-table::
    :header-rows: 1

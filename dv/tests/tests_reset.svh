@@ -302,6 +302,116 @@ task automatic test_reset_one_end_holdoff();
            cycle, u_sb_ab.delivered, u_sb_ba.delivered, u_sb_ab.lost, u_sb_ba.lost);
 endtask
 
+// Name the outputs of the reset rule that are high at an end
+function automatic string reset_outputs_high(int e);
+  string names;
+  names = "";
+  if (e ? u_b.s_tx_ready : u_a.s_tx_ready) names = {names, " s_tx_ready"};
+  if (e ? u_b.m_phy_tx_valid : u_a.m_phy_tx_valid) names = {names, " m_phy_tx_valid"};
+  if (e ? u_b.m_rx_valid : u_a.m_rx_valid) names = {names, " m_rx_valid"};
+  if (e ? u_b.phy_retrain_req : u_a.phy_retrain_req) names = {names, " phy_retrain_req"};
+  if (e ? u_b.s_apb_pready : u_a.s_apb_pready) names = {names, " s_apb_pready"};
+  if (e ? u_b.irq : u_a.irq) names = {names, " irq"};
+  return names;
+endfunction
+
+// Check the outputs of the reset rule in every cycle of the end's next reset, the first included
+int reset_cycles_checked = 0;
+
+task automatic watch_reset_outputs(input int e);
+  string high;
+  reset_cycles_checked = 0;
+  while (e ? rst_n_b : rst_n_a) @(negedge clk);
+  while (!(e ? rst_n_b : rst_n_a)) begin
+    reset_cycles_checked++;
+    high = reset_outputs_high(e);
+    expect_that(high == "", $sformatf("end %s reset cycle %0d:%s high with rst_n low", end_name(e),
+                                      reset_cycles_checked, high));
+    @(negedge clk);
+  end
+endtask
+
+// Reset one end by rst_n while its retrain request waits for the PHY, in mid-traffic
+task automatic reset_in_retrain(input int e);
+  int peer;
+  int seq;
+  int peer_fatal;
+  bit ok;
+  bit slverr;
+  longint first;
+  logic [31:0] data;
+  logic [31:0] log;
+  peer = 1 - e;
+  reg_read(peer, ADDR_CNT_FATAL, data);
+  peer_fatal = data;
+
+  // Drive the end into a retrain with traffic both ways
+  u_agent_a.start_random(1000, 1'b1);
+  u_agent_b.start_random(1000, 1'b1);
+  wait_cycles(300 + $urandom_range(7));
+  force_retrain(e, 5, $sformatf("end %s", end_name(e)), "five copies", " until it retrains", seq,
+                ok);
+  if (!ok) return;
+  wait_cycles(10 + $urandom_range(20));
+
+  // Reset the end with its request high, and write in the first cycle after the reset
+  @(negedge clk);
+  expect_that((e ? u_b.phy_retrain_req : u_a.phy_retrain_req) && u_phy.retrain_left[e] > 0,
+              $sformatf("end %s retrain request not waiting for the PHY before its reset",
+                        end_name(e)));
+  expect_that((e ? u_agent_b.to_send : u_agent_a.to_send) > 0 &&
+                  (e ? u_agent_a.to_send : u_agent_b.to_send) > 0,
+              "traffic finished before the reset");
+  first = cycle + 1 + 4;
+  $display("[cycle %0d] reset end %s with phy_retrain_req high, first cycle out of reset %0d",
+           cycle, end_name(e), first);
+  fork
+    tb_reset_end(e[0], 4);
+    watch_reset_outputs(e);
+  join_none
+  if (e) u_apb_b.transfer_at(first, 1'b1, ADDR_INT_MASK, 32'h5, 4'hF, data, slverr);
+  else u_apb_a.transfer_at(first, 1'b1, ADDR_INT_MASK, 32'h5, 4'hF, data, slverr);
+  wait fork;
+  expect_that(!slverr, "write in the first cycle after reset answered with pslverr");
+  expect_that(
+      (e ? rst_n_b : rst_n_a) && (e ? u_apb_b.last_access_cycle : u_apb_a.last_access_cycle) == first,
+      "the write did not complete in the first cycle after reset");
+  expect_that(reset_cycles_checked == 4, $sformatf(
+              "outputs checked in %0d reset cycles, expected 4", reset_cycles_checked));
+  reg_expect(e, ADDR_INT_MASK, 32'h7, 32'h5, "INT_MASK written in the first cycle after reset");
+  reg_expect(e, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "retrain counter cleared by the reset");
+
+  // Expect the peer fatal with a peer reset cause
+  wait_state(peer, STATE_FATAL, 5000, "the peer of the end reset in retrain");
+  reg_read(peer, ADDR_FATAL_LOG, log);
+  expect_that(log[0] && log[7:4] == 5, $sformatf("FATAL_LOG %08h, expected cause 5", log));
+  expect_fatal_log(peer, log);
+  reg_expect(e, ADDR_LINK_STATUS, 32'h27, 32'h21, "the reset end waits fresh in init");
+
+  // Bring the link back and deliver everything
+  recover_fatal_ends("the link after the reset in retrain");
+  wait_quiet_delivery(40000);
+  send_and_settle(50, 50);
+  reg_expect(e, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, "no fatal error at the reset end");
+  reg_expect(e, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain at the reset end after its reset");
+  reg_expect(peer, ADDR_CNT_FATAL, 32'hFFFF_FFFF, peer_fatal + 1, "one fatal error at the peer");
+  $display("[cycle %0d] end %s reset in retrain: %0d flits A to B and %0d B to A delivered",
+           cycle, end_name(e), u_sb_ab.delivered, u_sb_ba.delivered);
+endtask
+
+// rst_n of A and then of B while each waits for a late retrain answer
+task automatic test_reset_during_retrain();
+  // Answer retrains late, so that the request is still high when the reset comes
+  u_phy.retrain_cycles = 5000;
+  error_bring_up();
+  set_retry_timeout(200);
+  send_and_settle(20, 20);
+  for (int e = 0; e < end_count; e++) begin
+    reset_in_retrain(e);
+    if (test_failed) break;
+  end
+endtask
+
 string reset_request = "";
 int reset_test = 0;
 bit reset_finished = 1'b0;
@@ -314,6 +424,7 @@ task automatic run_reset(input string name, output bit found);
     "rst_link_reset": reset_test = 3;
     "rst_first_cycle": reset_test = 4;
     "rst_one_end_holdoff": reset_test = 5;
+    "rst_during_retrain": reset_test = 6;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -349,5 +460,11 @@ end
 initial begin
   wait (reset_test == 5);
   test_reset_one_end_holdoff();
+  reset_finished = 1'b1;
+end
+
+initial begin
+  wait (reset_test == 6);
+  test_reset_during_retrain();
   reset_finished = 1'b1;
 end
