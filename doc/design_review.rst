@@ -214,9 +214,11 @@ The models in ``model/`` found the faults below beyond those already listed.
 Closure findings
 ----------------
 
-The random soak, the coverage closure tests and the proofs found faults in the
-RTL after the block was complete. None loses, duplicates or reorders a flit.
-C3 hangs the link.
+The random soak, the coverage closure tests, the proofs and a probe of the
+testbench's PHY model found faults in the RTL after the block was complete.
+None loses, duplicates or reorders a flit. C3 hangs the link. The response
+stages of the P7 proof found no hang that a reset trace reaches (see the
+proofs document).
 
 .. list-table::
    :header-rows: 1
@@ -285,3 +287,13 @@ C3 hangs the link.
      - ``fifo_depth1``, ``fifo_depth3``, ``fifo_depth4`` and ``fifo_depth5``
        (``make formal``), and assertion ``a_index_range`` of ``tlr_fifo_sva``
        in every test. ``fifo_depth3`` fails with the plain increment.
+   * - C6
+     - An end is reset by ``rst_n`` while its ``phy_retrain_req`` waits for
+       the PHY. The request came straight from its flop, so it stayed high in
+       the first cycle of the reset, although the specification holds it low
+       while ``rst_n`` is low. A PHY could answer that cycle.
+     - low
+     - The request is gated with ``rst_n``, like the other outputs of the
+       reset rule.
+     - ``rst_during_retrain``, which fails on the RTL before the fix in the
+       first reset cycle of end A (seed 310)
