@@ -961,13 +961,16 @@ these hold:
 - the reset end counts no fatal error and no retrain after its reset, and the
   peer counts one fatal error.
 
-Seed 310 passes, and so do seeds 311 to 320, run by hand. On a copy of the RTL
-whose ``phy_retrain_req`` is not gated with ``rst_n``, all eleven seeds fail in
-the first reset cycle of A (cycle 1992 in seed 310) with ``end A reset cycle 1:
-phy_retrain_req high with rst_n low``, because the request's register holds
-its value until the first clock edge of the reset. The reset check that runs
-in every test reports the same cycle. The reference model checks the reset
-rule only from the second reset cycle, so it does not see this.
+The RTL fails this test, so it is listed in ``dv/tests/known_issues.list``
+and does not fail ``make test``. All eleven seeds 310 to 320, run by hand,
+fail in the first reset cycle of A (cycle 1992 in seed 310) with ``end A reset
+cycle 1: phy_retrain_req high with rst_n low``, because the request's register
+holds its value until the first clock edge of the reset. The reset check that
+runs in every test reports the same cycle. The reference model checks the
+reset rule only from the second reset cycle, so it does not see this. On a
+copy of the RTL whose ``phy_retrain_req`` is gated with ``rst_n`` in
+``tlr_lrsm``, all eleven seeds pass. That repair is not in the RTL, because its
+unit layout misses the committed port budgets (see the README's known issues).
 
 Formal properties
 -----------------

@@ -179,9 +179,7 @@ module tlr_lrsm #(
     end
   end
 
-  // Gate the request with rst_n, because the flop still holds a request in
-  // the first cycle of a reset, before the first reset edge.
-  assign phy_retrain_req = retrain_req_reg && rst_n;
+  assign phy_retrain_req = retrain_req_reg;
   assign retry_open = open_reg;
   assign lrsm_fatal = fatal_reg;
   assign crc_corrected = crc_corrected_reg;
