@@ -136,6 +136,7 @@ module tlr_ref_end #(
   int rx_beat = 0;
   bit rx_in_flit = 1'b0;
   bit [7:0] rx_expected = '0;
+  bit [7:0] expected_at_start = '0;
   bit rx_link_ok = 1'b0;
   bit delivered_any = 1'b0;
   longint delivered_total = 0;
@@ -252,6 +253,7 @@ module tlr_ref_end #(
     zeroed_flit_done = 1'b0;
     rx_in_flit = 1'b0;
     rx_expected = '0;
+    expected_at_start = '0;
     delivered_any = 1'b0;
     deliver_beat = 0;
     active = 1'b0;
@@ -376,7 +378,11 @@ module tlr_ref_end #(
                          seq, first_unsent, replay_next));
       end
       TYPE_RETRY_REQ: begin
-        if (int'(8'(rx_expected - seq)) > 1)
+        // Measure the lag from the previous flit's start, not from now. The
+        // request is stamped at the boundary that ends that flit, and the PHY
+        // can hold its last beat for any number of cycles while deliveries
+        // go on, so the number may trail the current one by more than one.
+        if (int'(8'(rx_expected - seq)) > int'(8'(rx_expected - expected_at_start)) + 1)
           fail($sformatf("retry request for %0d, expected receive number %0d", seq, rx_expected));
         if (header[20] && ack != 8'(seq - 8'd1))
           fail($sformatf("retry request for %0d carries ack %0d", seq, ack));
@@ -445,6 +451,7 @@ module tlr_ref_end #(
         sent_replay = sent_type == TYPE_PROTOCOL && is_replay(sent_seq);
         check_header(header);
       end
+      expected_at_start = rx_expected;
       if (sent_type == TYPE_INIT) begin
         active = 1'b0;
         replay_open = 1'b0;
