@@ -573,7 +573,10 @@ a replay runs. The far end discards the duplicates.
 
 The retry ends when flit ``E`` is delivered, or when a good idle flit carries
 ``E`` (the peer has nothing from ``E`` on). A request not yet sent when the retry
-ends is withdrawn. Until the matching retry acknowledge arrives, further bad
+ends is withdrawn. A request counts as sent once it is chosen at a flit boundary,
+where ``E`` is stamped. The PHY can then hold the end of the flit ahead of it,
+so its first beat can leave after ``E`` has been delivered and carry a number
+below the expected one. Until the matching retry acknowledge arrives, further bad
 flits are expected and only counted. After it, a bad or unexpected flit means
 the replay was hit, and a new request is sent at once. If no success comes within
 ``RETRY_TIMEOUT`` cycles of a request being sent, the request is sent again.
