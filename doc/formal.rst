@@ -688,8 +688,7 @@ end. Their counterexamples on the way, in order:
        own retry flits, and B delivered at step 41.
      - Not a hang. The bound was raised to 48.
 
-Results of the two parts on this state, each a single run with ``sby -f``
-beside other proofs and simulations:
+Results of the two parts in the ``.ci/run`` run of this state (see Results):
 
 .. list-table::
    :header-rows: 1
@@ -703,32 +702,34 @@ beside other proofs and simulations:
      - induction
      - 4
      - PASS
-     - 92
+     - 108
    * - ``response_stage1``
      - bounded
      - 50
      - PASS
-     - 215
+     - 267
    * - ``response_stage2``
      - bounded
      - 50
      - PASS
-     - 309
+     - 398
    * - ``response_stage1_reach``
      - reach
      - 40
      - REACHED (step 10)
-     - 70
+     - 49
    * - ``response_stage2_reach``
      - reach
      - 40
      - REACHED (step 9)
-     - 65
+     - 39
    * - ``response_reach``
      - reach
      - 80
      - REACHED (step 12)
-     - 62
+     - 55
+
+Alone on the machine, with ``sby -f``, the stages took 215 s and 309 s.
 
 ``mark_control``, the two stages and the three reach tasks run in CI.
 ``response_bmc``
@@ -849,12 +850,12 @@ Results
 -------
 
 The table below is the ``make formal`` stage of one run of ``.ci/run`` on
-this state, on two jobs beside the tests, the mutants and one response run of
-the P7 proof, which took 1,121 s in all. The times are longer than on an idle
-machine and vary from run to run. The FIFO tasks take about a second each, and
-their processor time rounds to zero. Each ``.sby`` file holds the time limit of
-its tasks: 900 s, 1,200 s for the quiet harness, and 600 s for the induction
-tasks of the marked-flit harness.
+this state, on two jobs beside the tests and the mutants, which took 1,286 s in
+all. The times are longer than on an idle machine and vary from run to run.
+The FIFO tasks take about a second each, and their processor time rounds to
+zero. Each ``.sby`` file holds the time limit of its tasks: 900 s, 1,200 s for
+the quiet harness, 1,800 s for the two response stages, and 600 s for the
+induction tasks of the marked-flit harness.
 
 .. list-table::
    :header-rows: 1
@@ -865,24 +866,36 @@ tasks of the marked-flit harness.
      - Result
      - Wall time (s)
      - Processor time (s)
+   * - ``response_stage2``
+     - bounded
+     - 50
+     - PASS
+     - 398
+     - 354
+   * - ``response_stage1``
+     - bounded
+     - 50
+     - PASS
+     - 267
+     - 233
    * - ``mark_reach``
      - reach
      - 128
      - REACHED
-     - 442
-     - 385
+     - 470
+     - 416
    * - ``quiet_bmc``
      - bounded
      - 85
      - PASS
-     - 667
-     - 567
+     - 560
+     - 508
    * - ``quiet_reach``
      - reach
      - 85
      - REACHED
-     - 31
-     - 23
+     - 32
+     - 25
    * - ``rbuf_prove``
      - induction
      - unbounded
@@ -893,91 +906,103 @@ tasks of the marked-flit harness.
      - induction
      - unbounded
      - PASS
-     - 172
-     - 139
+     - 80
+     - 74
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 82
-     - 71
+     - 72
+     - 67
    * - ``end_reach``
      - reach
      - 40
      - REACHED
-     - 45
-     - 40
+     - 37
+     - 39
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 59
-     - 46
+     - 41
+     - 40
    * - ``rx_reach``
      - reach
      - 24
      - REACHED
-     - 7
+     - 6
      - 5
    * - ``pair_bmc``
      - bounded
      - 36
      - PASS
-     - 113
-     - 97
+     - 88
+     - 96
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 96
-     - 84
+     - 73
+     - 81
    * - ``pair_recovery``
      - reach
      - 40
      - REACHED
-     - 127
-     - 104
+     - 83
+     - 91
    * - ``mark_prove``
      - induction
      - unbounded
      - PASS
-     - 68
-     - 57
+     - 44
+     - 46
    * - ``mark_prove_ba``
      - induction
      - unbounded
      - PASS
-     - 67
-     - 51
+     - 39
+     - 42
    * - ``mark_control``
      - induction
      - unbounded
      - PASS
-     - 142
-     - 127
+     - 108
+     - 111
    * - ``response_reach``
      - reach
      - 80
      - REACHED
-     - 70
-     - 67
+     - 55
+     - 60
+   * - ``response_stage1_reach``
+     - reach
+     - 40
+     - REACHED
+     - 49
+     - 56
+   * - ``response_stage2_reach``
+     - reach
+     - 40
+     - REACHED
+     - 39
+     - 46
    * - ``deep_p7_answer``
      - bounded
      - 100
      - PASS
-     - 15
-     - 12
+     - 10
+     - 9
    * - ``fifo_depth3``
      - induction
      - unbounded
      - PASS
-     - 2
+     - 1
      - 0
    * - ``fifo_depth4``
      - induction
      - unbounded
      - PASS
-     - 1
+     - 0
      - 0
    * - ``fifo_depth5``
      - induction
@@ -995,11 +1020,11 @@ tasks of the marked-flit harness.
      - reach
      - 12
      - REACHED
-     - 2
+     - 0
      - 0
 
-The table below is one run of ``make formal-deep FORMAL_JOBS=2`` on this
-state, with the PHY of the P7 tasks answering a retrain request in any cycle of
+The table below is one run of ``make formal-deep FORMAL_JOBS=2`` on Release
+1.1, whose RTL and deep harness are this state's, with the PHY of the P7 tasks answering a retrain request in any cycle of
 the request. It took 4,197 s in all. Other proofs, simulations and a layout run
 shared the machine at a load average of 12 to 16 on its 8 cores, so the times
 are longer than on an idle machine. ``deep_p7`` reached its limit of 4,200 s

@@ -1106,10 +1106,10 @@ damaged exactly five copies, and failed because end B did not retrain.
    * - 1001
      - 85, 16
      - 2, 0, 2
-     - 0, 196
+     - 94, 0
      - none, always offering
      - 21,000
-     - 134 (70)
+     - 134 (53)
    * - 1002
      - 64, 64
      - 1, 0, 1
@@ -1120,10 +1120,10 @@ damaged exactly five copies, and failed because end B did not retrain.
    * - 1003
      - 80, 3
      - 2, 0, 1
-     - 85, 28
+     - 0, 94
      - random, always offering
      - 23,000
-     - 115 (65)
+     - 117 (68)
    * - 1004
      - 72, 53
      - 1, 2, 1
@@ -1134,108 +1134,108 @@ damaged exactly five copies, and failed because end B did not retrain.
    * - 1005
      - 64, 64
      - 1, 2, 0
-     - 1
+     - 0
      - pattern, gaps up to 16
      - 21,000
-     - 156 (31)
+     - 160 (23)
    * - 1006
      - 53, 91
      - 0, 2, 1
      - none
      - pattern, gaps up to 12
      - 24,000
-     - 176 (47)
+     - 176 (56)
    * - 1007
      - 27, 73
      - 1, 0, 1
-     - 0
+     - 81
      - burst, gaps up to 9
      - 21,000
-     - 138 (23)
+     - 138 (21)
    * - 1008
      - 64, 64
      - 2, 1, 4
-     - 1, 108
+     - 186, 1
      - none, gaps up to 14
      - 23,000
-     - 158 (8)
+     - 158 (11)
    * - 1009
      - 61, 58
      - 1, 1, 1
-     - 6
+     - 1
      - none, always offering
      - 24,000
-     - 150 (49)
+     - 150 (29)
    * - 1010
      - 20, 92
      - 2, 0, 1
-     - 105, 0
+     - 0, 22
      - pattern, gaps up to 2
      - 22,000
-     - 147 (36)
+     - 147 (44)
    * - 1011
      - 64, 64
      - 2, 2, 0
      - 1, 1
      - random, gaps up to 9
      - 22,000
-     - 160 (21)
+     - 161 (18)
    * - 1012
      - 6, 24
      - 2, 2, 3
-     - 0, 75
+     - 85, 0
      - random, gaps up to 9
      - 23,000
-     - 67 (22)
+     - 65 (24)
    * - 1013
      - 82, 93
      - 2, 2, 4
-     - 1, 41
+     - 3, 106
      - random, gaps up to 12
      - 20,000
-     - 208 (43)
+     - 210 (47)
    * - 1014
      - 64, 64
      - 2, 2, 1
-     - 190, 0
+     - 18, 32
      - none, gaps up to 1
      - 24,000
-     - 154 (48)
+     - 154 (49)
    * - 1015
      - 86, 44
      - 1, 0, 2
      - 1
      - random, always offering
      - 24,000
-     - 166 (48)
+     - 166 (53)
    * - 1016
      - 72, 68
      - 2, 2, 3
-     - 148, 0
+     - 196, 1
      - pattern, always offering
      - 23,000
-     - 172 (38)
+     - 169 (37)
    * - 1017
      - 64, 64
      - 0, 1, 0
      - none
      - pattern, always offering
      - 20,000
-     - 164 (24)
+     - 160 (29)
    * - 1018
      - 54, 45
      - 1, 1, 4
-     - 160
+     - 1
      - random, gaps up to 7
      - 22,000
-     - 132 (55)
+     - 132 (57)
    * - 1019
      - 41, 37
      - 1, 1, 2
      - 159
      - none, gaps up to 4
      - 22,000
-     - 106 (40)
+     - 106 (37)
    * - 1020
      - 64, 64
      - 1, 2, 4
@@ -1246,14 +1246,11 @@ damaged exactly five copies, and failed because end B did not retrain.
 
 The recovery figures of seeds with a channel longer than 64 cycles are above
 168 cycles, as two channel delays plus 40 cycles allow, and are not checked
-against the target. The table is from one ``make test`` run on two jobs with
-the drawn answer delays, not from ``.ci/run``. The answer column leaves out the
-request that the model of that run could see in the first cycle, from the
-random initial value of ``phy_retrain_req`` before reset, and answered like any
-other, which took one drawn delay. The model now ignores that request (see
-`PHY model`_). Seven seeds answered a retrain in the request's first cycle, and
-six in its second. The seeds at 64 cycles each way and ``soak_fill`` recovered
-from 545 single errors in at most 164 cycles (seed 1017).
+against the target. The table is from the ``make test`` stage of the
+``.ci/run`` run of this state. Six seeds answered a retrain in the request's
+first cycle, and seven in its second. The seeds at 64 cycles each way and
+``soak_fill`` recovered from 565 single errors in at most 163 cycles (seed
+2002).
 
 Cover points
 ------------
@@ -1281,47 +1278,47 @@ report prints them beside the hits of its own run.
    * - ``c_src_init``
      - ``tlr_tx_sva``
      - An init flit chosen at a flit boundary in init
-     - 48,543
+     - 57,051
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_src_retry_req``
      - ``tlr_tx_sva``
      - A retry request chosen
-     - 2,301
+     - 2,448
      - ``case_idle_retry_quiet``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 46 more
    * - ``c_src_retry_ack``
      - ``tlr_tx_sva``
      - A retry acknowledge chosen
-     - 2,858
+     - 3,027
      - ``case_ack_during_replay``, ``case_idle_retry_quiet``, ``case_init_timeout`` and 41 more
    * - ``c_src_replay``
      - ``tlr_tx_sva``
      - A replayed flit chosen
-     - 62,409
+     - 66,205
      - ``case_ack_during_replay``, ``case_init_timeout``, ``case_link_drop_mid_flit`` and 36 more
    * - ``c_src_new``
      - ``tlr_tx_sva``
      - A new flit from ``s_tx`` chosen
-     - 1,383,846
+     - 1,422,990
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 65 more
    * - ``c_src_idle``
      - ``tlr_tx_sva``
      - An idle flit chosen
-     - 421,528
+     - 452,392
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_req_window_full_stalled``
      - ``tlr_tx_sva``
      - A retry request chosen while the window is full and ``s_tx`` holds a beat that is not taken
-     - 38
+     - 34
      - ``cov_request_full_window``
    * - ``c_crc_injected_new``
      - ``tlr_tx_sva``
      - CRC injection applied to a new flit
-     - 47
+     - 41
      - ``csr_counters``, ``csr_irq``, ``csr_logs`` and 1 more
    * - ``c_crc_injected_replay``
      - ``tlr_tx_sva``
      - CRC injection applied to a replayed flit
-     - 15
+     - 14
      - ``cov_inject_crc_replay``
    * - ``c_poison_sent``
      - ``tlr_tx_sva``
@@ -1331,22 +1328,22 @@ report prints them beside the hits of its own run.
    * - ``c_tx_stray_beat``
      - ``tlr_tx_sva``
      - An unmarked ``s_tx`` beat dropped where a first beat is due
-     - 81
+     - 117
      - ``case_reset_one_end``, ``rst_first_cycle``, ``rst_link_reset`` and 3 more
    * - ``c_tx_cut_flit``
      - ``tlr_tx_sva``
      - A flit on ``m_phy_tx`` cut short by a link state change
-     - 264
+     - 279
      - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a`` and 27 more
    * - ``c_tx_drain_new``
      - ``tlr_tx_sva``
      - Beats of a new flit written to the buffer after the link left active
-     - 311
+     - 371
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``err_drop_in_bring_up`` and 2 more
    * - ``c_rx_cut_flit``
      - ``tlr_rx_sva``
      - A start mark inside a received flit (framing error)
-     - 142
+     - 187
      - ``case_link_drop_first_bringup_a``, ``case_link_drop_first_bringup_c``, ``case_link_drop_mid_flit`` and 20 more
    * - ``c_rx_stray_beat``
      - ``tlr_rx_sva``
@@ -1356,7 +1353,7 @@ report prints them beside the hits of its own run.
    * - ``c_rx_bad_crc``
      - ``tlr_rx_sva``
      - A received flit with a bad CRC
-     - 2,307
+     - 2,434
      - ``case_idle_retry_quiet``, ``case_replay_error_after_retrain``, ``case_request_after_delivery`` and 31 more
    * - ``c_rx_reserved_type``
      - ``tlr_rx_sva``
@@ -1366,52 +1363,52 @@ report prints them beside the hits of its own run.
    * - ``c_rx_corrupt_retry_req``
      - ``tlr_rx_sva``
      - A received retry request with a bad CRC
-     - 14
+     - 15
      - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_request``
    * - ``c_rx_corrupt_retry_ack``
      - ``tlr_rx_sva``
      - A received retry acknowledge with a bad CRC
-     - 9
+     - 15
      - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_ack`` and 1 more
    * - ``c_rx_duplicate``
      - ``tlr_rx_sva``
      - A good duplicate protocol flit discarded
-     - 5,531
+     - 5,435
      - ``case_ack_during_replay``, ``case_init_timeout``, ``case_link_drop_mid_flit`` and 13 more
    * - ``c_rx_lost``
      - ``tlr_rx_sva``
      - A lost flit detected
-     - 63,300
+     - 67,243
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain`` and 32 more
    * - ``c_rx_idle_match``
      - ``tlr_rx_sva``
      - A good idle flit carrying the expected number
-     - 401,408
+     - 431,704
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_retry_success``
      - ``tlr_lrsm_sva``
      - A retry closed by delivery or a matching idle
-     - 2,089
+     - 2,195
      - ``case_idle_retry_quiet``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 35 more
    * - ``c_bad_before_ack``
      - ``tlr_lrsm_sva``
      - A failure counted while the retry acknowledge is awaited
-     - 63,342
+     - 67,290
      - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``case_reset_skips_phase0`` and 34 more
    * - ``c_replay_hit``
      - ``tlr_lrsm_sva``
      - A failure in the replay after the retry acknowledge (error in a replayed flit)
-     - 219
+     - 257
      - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 10 more
    * - ``c_timeout_reissue``
      - ``tlr_lrsm_sva``
      - A retry request reissued on timeout
-     - 27
+     - 30
      - ``err_corrupt_request``, ``err_repeated_requests``, ``err_spurious_request``
    * - ``c_retrain_after_four_tries``
      - ``tlr_lrsm_sva``
      - A retrain requested after four tries
-     - 44
+     - 53
      - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_retrain_link_drop`` and 5 more
    * - ``c_retrain_init_timeout``
      - ``tlr_lrsm_sva``
@@ -1431,12 +1428,12 @@ report prints them beside the hits of its own run.
    * - ``c_request_served``
      - ``tlr_rrsm_sva``
      - A retry request received in active
-     - 2,268
+     - 2,389
      - ``case_ack_during_replay``, ``case_idle_retry_quiet``, ``case_init_timeout`` and 41 more
    * - ``c_rewind_at_activate``
      - ``tlr_rrsm_sva``
      - An activation replay from the peer's expected number
-     - 590
+     - 638
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_rewind_target_passed``
      - ``tlr_rrsm_sva``
@@ -1461,22 +1458,22 @@ report prints them beside the hits of its own run.
    * - ``c_window_full``
      - ``tlr_rbuf_sva``
      - The window full
-     - 168,676
+     - 162,749
      - ``cov_request_full_window``, ``err_ack_wrap``, ``err_corrupt_request`` and 3 more
    * - ``c_ack_wrap_full``
      - ``tlr_rbuf_sva``
      - An acknowledge that wraps past the top of the sequence space with the window full
-     - 766
+     - 763
      - ``cov_request_full_window``, ``one_way``, ``window`` and 1 more
    * - ``c_ack_in_replay``
      - ``tlr_rbuf_sva``
      - An acknowledge that frees entries during a replay
-     - 6,263
+     - 6,201
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``cov_activate_tries_max`` and 22 more
    * - ``c_rewind_in_replay``
      - ``tlr_rbuf_sva``
      - A rewind while a replay runs
-     - 441
+     - 439
      - ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 7 more
    * - ``c_ecc_inject_single``
      - ``tlr_rbuf_sva``
@@ -1491,7 +1488,7 @@ report prints them beside the hits of its own run.
    * - ``c_ecc_corrected_replay``
      - ``tlr_rbuf_sva``
      - A single-bit upset corrected during a replay
-     - 376
+     - 375
      - ``case_link_drop_bringup_after_link_reset``, ``cov_fatal_clear_meets_event``, ``csr_counters`` and 2 more
    * - ``c_ecc_uncorrectable_replay``
      - ``tlr_rbuf_sva``
@@ -1501,17 +1498,17 @@ report prints them beside the hits of its own run.
    * - ``c_fifo_full``
      - ``tlr_fifo_sva``
      - The replay FIFO full
-     - 17,364
+     - 11,183
      - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain`` and 10 more
    * - ``c_down_to_init``
      - ``tlr_init_sva``
      - Link state down to init
-     - 571
+     - 590
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_init_to_active``
      - ``tlr_init_sva``
      - Link state init to active
-     - 602
+     - 650
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_init_to_down``
      - ``tlr_init_sva``
@@ -1526,32 +1523,32 @@ report prints them beside the hits of its own run.
    * - ``c_init_to_fatal``
      - ``tlr_init_sva``
      - Link state init to fatal
-     - 11
+     - 12
      - ``cov_peer_reset_in_init``
    * - ``c_active_to_init``
      - ``tlr_init_sva``
      - Link state active to init
-     - 8
+     - 30
      - ``case_link_drop_first_bringup_a``, ``case_link_drop_mid_flit``, ``case_reset_skips_phase0`` and 3 more
    * - ``c_active_to_down``
      - ``tlr_init_sva``
      - Link state active to down
-     - 217
+     - 206
      - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_b`` and 15 more
    * - ``c_active_to_retrain``
      - ``tlr_init_sva``
      - Link state active to retrain
-     - 44
+     - 53
      - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_retrain_link_drop`` and 5 more
    * - ``c_active_to_fatal``
      - ``tlr_init_sva``
      - Link state active to fatal
-     - 63
+     - 71
      - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 15 more
    * - ``c_retrain_to_init``
      - ``tlr_init_sva``
      - Link state retrain to init
-     - 45
+     - 53
      - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 5 more
    * - ``c_retrain_to_down``
      - ``tlr_init_sva``
@@ -1561,7 +1558,7 @@ report prints them beside the hits of its own run.
    * - ``c_fatal_to_down``
      - ``tlr_init_sva``
      - Link state fatal to down (link reset)
-     - 66
+     - 75
      - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 11 more
    * - ``c_fatal_retry_exhausted``
      - ``tlr_init_sva``
@@ -1576,7 +1573,7 @@ report prints them beside the hits of its own run.
    * - ``c_fatal_ack_range``
      - ``tlr_init_sva``
      - Fatal cause 3
-     - 8
+     - 7
      - ``case_link_reset_stale_init``, ``cov_fatal_clear_ack_range``
    * - ``c_fatal_init_window``
      - ``tlr_init_sva``
@@ -1586,7 +1583,7 @@ report prints them beside the hits of its own run.
    * - ``c_fatal_peer_reset``
      - ``tlr_init_sva``
      - Fatal cause 5
-     - 44
+     - 54
      - ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init``, ``case_reset_one_end`` and 10 more
    * - ``c_fatal_ecc``
      - ``tlr_init_sva``
@@ -1606,12 +1603,12 @@ report prints them beside the hits of its own run.
    * - ``c_active_ignores_phase1``
      - ``tlr_init_sva``
      - A phase 1 init flit ignored by an active end
-     - 10,267
+     - 10,830
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_active_phase0_restart``
      - ``tlr_init_sva``
      - A phase 0 init flit sends an active end back to init
-     - 8
+     - 30
      - ``case_link_drop_first_bringup_a``, ``case_link_drop_mid_flit``, ``case_reset_skips_phase0`` and 3 more
    * - ``c_fresh_again``
      - ``tlr_init_sva``
@@ -1621,7 +1618,7 @@ report prints them beside the hits of its own run.
    * - ``c_holdoff_drops_phase1``
      - ``tlr_init_sva``
      - A fresh phase 1 init flit dropped in a hold-off (cycles counted)
-     - 990
+     - 1,052
      - ``case_link_drop_first_bringup_c``, ``case_reset_one_end``, ``case_reset_skips_phase0`` and 17 more
    * - ``c_crc_count_saturated``
      - ``tlr_csr_sva``
@@ -1631,7 +1628,7 @@ report prints them beside the hits of its own run.
    * - ``c_replay_count_saturated``
      - ``tlr_csr_sva``
      - ``CNT_REPLAY`` counts an event at 0xFFFFFFFF
-     - 33
+     - 29
      - ``csr_counters``, ``csr_same_cycle``
    * - ``c_ecc_corr_count_saturated``
      - ``tlr_csr_sva``
@@ -1656,7 +1653,7 @@ report prints them beside the hits of its own run.
    * - ``c_apb_after_rst_n``
      - ``tlr_csr_sva``
      - An APB transfer starts in the first cycle after ``rst_n``
-     - 4
+     - 5
      - ``rst_first_cycle``
    * - ``c_apb_after_link_reset``
      - ``tlr_csr_sva``
@@ -1691,37 +1688,37 @@ report prints them beside the hits of its own run.
    * - ``c_irq``
      - ``tlr_csr_sva``
      - ``irq`` high
-     - 7,839,678
+     - 8,125,401
      - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
    * - ``c_both_retry_open``
      - ``tlr_pair_cover``
      - Both ends with a retry open
-     - 12,096
+     - 15,618
      - ``case_init_timeout``, ``err_both_directions``, ``err_corrupt_request`` and 6 more
    * - ``c_both_replaying``
      - ``tlr_pair_cover``
      - Both ends replaying
-     - 17,313
+     - 17,459
      - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_mid_flit`` and 7 more
    * - ``c_both_bad_with_retry_open``
      - ``tlr_pair_cover``
      - A bad flit at either end while both retries are open
-     - 46
+     - 58
      - ``err_retrain_in_replay``, ``framing_cut``
    * - ``c_request_across_wrap``
      - ``tlr_pair_cover``
      - A retry request reaches an end whose window spans the sequence wrap
-     - 249
+     - 242
      - ``err_retry_across_wrap`` and 13 other runs
    * - ``c_p7_through_retrain``
      - ``tlr_pair_props_sva``
      - The oldest owed flit delivered by a count that ran through a retrain
-     - 93
+     - 90
      - ``case_init_timeout``, ``csr_counters``, ``csr_irq`` and 2 more
    * - ``c_retrain_first_cycle``
      - ``tlr_pair_cover``
      - A retrain request answered in the cycle in which it rises
-     - 15
+     - 14
      - ``err_retrain_first_cycle`` (4 in each seed) and seven ``soak`` seeds
 
 The hits of ``c_p7_through_retrain`` and ``c_retrain_first_cycle`` are those of

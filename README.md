@@ -81,13 +81,12 @@ simulated once) and `make mutants` beside the proofs. Each stage prints its
 lines under its own name, reports its own result and duration, and fails CI if
 it fails. A mutant is built with the flags and object cache of `make test`, so
 it compiles again only the generated files that its changed line touches.
-One run of `.ci/run` on a clean clone of this state with an empty HOME (before
-the read pointer invariants of the P7 proof and the last edits of the
-documents), on the 8-core machine, passed in 1,411 s
-after 7 s of package installation (lint and elab 6 s, testbench build 268 s,
-then formal 1,121 s, test and coverage 787 s and mutants 1,137 s side by
-side). A response run of the P7 proof shared the machine on one core. The
-requirements' limit for CI is half an hour.
+One run of `.ci/run` on a clean clone of this state with an empty HOME, on
+the 8-core machine, passed in 1,292 s after 5 s of package installation (lint
+and elab 6 s, testbench build 247 s, then formal 1,286 s, test and coverage
+659 s and mutants 1,021 s side by side). Another helper's soak runs shared the
+machine for its first minutes. The requirements' limit for CI is half an
+hour.
 
 `make elab`, `make synth`, `make budget`, `make pnr`, `make pnr-top`,
 `make gls` and the equivalence proofs of `make mutants` read the flow and its
@@ -108,17 +107,17 @@ fails a test that misses one.
 | First beat on `s_tx` to first beat on `m_phy_tx`, error-free | at most 2 cycles | 2 cycles | `make test` (`full_rate`) |
 | Last received beat to first beat on `m_rx` | at most 3 cycles | 3 cycles | `make test` (every test) |
 | Offered PHY flit slots filled by a delivered protocol flit, per direction, error-free | at least 99% | 100.00% each way (2,600 slots) | `make test` (`full_rate`) |
-| The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.37% A to B and 96.94% B to A (102,961 slots each way); 96.57% and 95.98% with random PHY stalls | `make test` (`soak_fill`) |
-| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 164 cycles worst over 545 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
-| The same with both directions failing at once | at most 168 cycles | 159 cycles worst (26 samples in each of two seeds) | `make test` (`err_both_directions`) |
+| The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.46% A to B and 96.02% B to A (103,477 slots each way); 96.71% and 96.04% with random PHY stalls | `make test` (`soak_fill`) |
+| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 163 cycles worst over 565 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
+| The same with both directions failing at once | at most 168 cycles | 160 cycles worst (26 samples in each of two seeds) | `make test` (`err_both_directions`) |
 | Random soak, 20 seeds of 20,000 to 24,000 flits each way with their own delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
-| Top-level and unit tests | every test passes | 134 of 134 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds, with no test listed as a known issue | `make test` |
+| Top-level and unit tests | every test passes | 134 of 135 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds. `rst_during_retrain` fails, listed as a known issue | `make test` |
 | Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (646 of 646 lines) | `make coverage` |
 | Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (312 of 312 arms) | `make coverage` |
 | Cover points of the test plan | all hit | 89 of 89 | `make coverage` |
-| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 22 of 22 tasks pass in 1,121 s on two jobs: P1 proved by induction in each direction (marked flit) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the invariants of the two-part P7 proof proved by induction (`mark_control`), the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), the replay FIFO's order proved by induction at depths 1, 3, 4 and 5, and seven witness tasks reached, one of them the response part of P7 starting in retrain with a flit owed | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 1,137 s. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
-| Deep proofs | every task passes | 6 of 7 tasks pass in 4,197 s on two jobs, with the PHY answering a retrain request in any cycle of the request: P1 bounded at 60 cycles with both packers and faults from reset (`deep_bmc`, 705 s), witnesses of a delivery after a wrap, of a retry across one and of a flit delivered across a retrain, one lost flit costing no retrain with `RETRY_TIMEOUT` 8 (`deep_p7_single`), and P7 at depth 184 for a burst up to a retrain (`deep_p7_burst`, 2,030 s). `deep_p7`, P7 at depth 212, reached its limit of 4,200 s at step 75, so it fails | `make formal-deep` |
+| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 26 of 26 tasks pass in 1,286 s on two jobs: P1 proved by induction in each direction (marked flit) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the invariants of the two-part P7 proof proved by induction (`mark_control`), its two response stages bounded at 48 cycles from any state that meets them (`response_stage1`, 267 s, and `response_stage2`, 398 s), the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), the replay FIFO's order proved by induction at depths 1, 3, 4 and 5, and nine witness tasks reached, three of them the response part of P7 from its hardest starts | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 1,021 s. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
+| Deep proofs | every task passes | On Release 1.1, whose RTL and deep harness are this state's, 6 of 7 tasks pass in 4,197 s on two jobs, with the PHY answering a retrain request in any cycle of the request: P1 bounded at 60 cycles with both packers and faults from reset (`deep_bmc`, 705 s), witnesses of a delivery after a wrap, of a retry across one and of a flit delivered across a retrain, one lost flit costing no retrain with `RETRY_TIMEOUT` 8 (`deep_p7_single`), and P7 at depth 184 for a burst up to a retrain (`deep_p7_burst`, 2,030 s). `deep_p7`, P7 at depth 212, reached its limit of 4,200 s at step 75, so it fails | `make formal-deep` |
 | Cells after synthesis, ASAP7 | none set | 65,388 (65,384 standard cells, 4 macros) | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +246.0 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
@@ -127,13 +126,11 @@ fails a test that misses one.
 | Pipeline model | pass | pass (0.19 million states, 65 s) | `make model` |
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
-come from the run of `.ci/run` described above, on this state before the read
-pointer invariants joined `mark_control`. After they joined, the tasks of the
-marked-flit and response harnesses in `make formal` were run again one at a
-time with `sby -f`: `mark_control` (134 s), `mark_prove` and `mark_prove_ba`
-pass, and `mark_reach` and `response_reach` reach their witnesses. `make synth`
-and `make gls` ran on the RTL of this state. `make formal-deep` ran as a whole
-on the RTL and deep harness of this state, beside a layout run and other
+come from the run of `.ci/run` described above, on this state. `make synth`
+and `make gls` ran on the RTL of Release 1.1, which is this state's, and
+`make gls` passed again on that netlist with this state's testbench before its
+last reference model change (18,365 and 1,716 cycles). `make formal-deep` ran
+as a whole on the RTL and deep harness of Release 1.1, beside a layout run and other
 proofs at a load average of 12 to 16. Its
 script stopped before printing its table, because the script file was edited
 while it ran, so the figures come from the result file of each task. All three
@@ -142,6 +139,18 @@ running, before this state, and the models have not changed since. The
 synthesis figures are for the netlist before placement, with ideal clocks and
 no wire load, timed on data pins with the reset input
 excluded.
+
+The flow maps the whole flattened design in one ABC pass, so the cell count of
+`make synth` moves by up to about 600 cells when the netlist that reaches ABC
+changes without any change of logic. Renaming the cells before ABC moved it by
+152 cells on Release 1.0 and by 593 on Release 1.1, and a redundant wrap of
+one counter in `tlr_init` moved it by 587. This is why Release 1.1 gave 65,388
+cells against 64,742 for Release 1.0, although its only RTL change, the replay
+FIFO's index wrap, adds seven generic gates before ABC. The same flow with
+every module kept (`SYNTH_HIERARCHICAL=1` and `SYNTH_MINIMUM_KEEP_SIZE=0` on
+the stock synthesis step) gives the same count for every unit of both
+releases, except `tlr_fifo`, which is 4 cells smaller in Release 1.1 (10,685
+against 10,689).
 
 ## Layout
 
@@ -208,28 +217,41 @@ not done.
   `RETRY_TIMEOUT` of 8, `INIT_TIMEOUT` of 28 and hold-off of 16, or an end is
   fatal) is not proven. Of its two-part proof, the invariants of both ends
   and both directions hold for a failing period of any length (`mark_control`,
-  k-induction at depth 4), but the response part from any state that meets
-  them (`tlr_fv_response.sby`, depth 110, at most 4 PHY stall cycles and a
-  retrain answer in the request's first or second cycle) failed at step 101 in
-  four runs of 27 to 37 minutes each. The first three counterexamples start
-  from states that no reset trace reaches and were answered by invariants that
-  `mark_control` proves. The start state of the fourth has not been examined,
-  so it is not known whether it is reached from reset.
+  k-induction at depth 4). From any state that meets them, two response stages
+  (`response_stage1` and `response_stage2`, 48 cycles at depth 50, at most 4
+  PHY stall cycles and a retrain answer in the request's first or second
+  cycle) show that within 48 cycles an end is fatal, B delivers, nothing is
+  owed, a retry machine's count rises, an end enters retrain, a PHY stalls or
+  the link state changes. Chained, the stages bound a wait at 36n + 22 stages,
+  where n is two more than the number of times the retries close on an
+  in-order flit other than the awaited delivery, and no proof bounds that
+  number. With no such success the chain gives 4,512 cycles, not the 100 of
+  P7. The single response check of depth 110 failed at step 101 in five runs,
+  and its last start state was not classified (see `doc/formal.rst`).
   `deep_p7`, from reset with faults of every kind, reached step 75 of 212 in
   its 4,200 s, so `make formal-deep` fails as a whole. Interpolation and
   `abc pdr` ended undecided. `deep_p7_burst` passes at depth 184 for one fault
   pattern. No full proof reaches a sequence wrap, which needs about 111 cycles
   for the first and 175 for two. Wraps, and a retry across a wrap, are shown
   only by the reach tasks `mark_reach`, `deep_wrap` and `deep_retry`.
+- `phy_retrain_req` stays high in the first cycle of a reset by `rst_n` when a
+  retrain request was standing, although the specification holds it low while
+  `rst_n` is low, because the request comes straight from its register.
+  `rst_during_retrain` shows it and is listed in `dv/tests/known_issues.list`.
+  Gating the request with `rst_n` in `tlr_lrsm` passes that test, but
+  `make pnr UNITS=tlr_lrsm` then missed setup by 48.1 ps at WC and 10.9 ps at
+  BC (362 cells, 4 minutes), because the committed budget of that port leaves
+  22 ps after the budget of `rst_n`. `make budget` on that RTL wrote a table
+  against which `tlr_lrsm` met every target (+40.9 ps WC setup), but the
+  table moves 145 budgets of all seven units, so the repair needs all seven
+  layouts again, which were not run. `make synth` and `make gls` passed on
+  that RTL (64,570 cells, +227.3 ps). The RTL keeps its Release 1.1 form.
 - The simulation twin of P7, `a_p7_response`, checks a loose bound. At the
   suite's settings the formula of the specification gives 21,000 to 25,000
   cycles, most of it four `INIT_TIMEOUT` periods, so a recovery that is slow
   but ends within it is not flagged. The longest wait seen in `make test` was
   2.8% of its bound. Under continuous random errors every fault restarts the
   count, so in `err_random` and the soak it checks only the quiet stretches.
-- The PHY model can answer a retrain request in the first cycle of a run, where
-  `phy_retrain_req` still holds the random value of its register before the
-  first clock edge of reset. In the soak that answer takes one drawn delay.
 - The 60 ps wire allowance of the port budgets does not hold for 506 of the
   1,219 nets between units in the flat `tlr_top` taken to global routing:
   1,047 crossings take more than 60 ps, the longest 295.8 ps. 915 of them are
@@ -316,37 +338,34 @@ not done.
 - `make pnr` as a whole was not run on this state. `tlr_rbuf`, the only unit
   whose RTL changed, was laid out again, and the other six rows of the layout
   table are from Release 1.0. `make pnr-top` was not run again.
-- `make synth` gives 65,388 cells on this state against 64,742 for Release 1.0.
-  A generic Yosys synthesis of `tlr_fifo` at the replay FIFO's size gives
-  4,082 cells with either index update, and the rest of the difference was not
-  traced.
 - The FIFO order proofs use 8-bit words, and the order of the replay FIFO's
   words has no assertion of its own in simulation. P1 at the far end checks it.
-- `scripts/coverage_report.py` takes the cover points from the checkers, not
-  from the test plan's table, so the two could drift apart without CI noticing.
-- The PHY model's retrain handling repeats one block for each end.
 
 ## Release
 
-This state is Release 1.1. It differs from Release 1.0 in the replay FIFO,
-whose indices now wrap at its depth, and in its verification: P1 proved in
-both directions, the invariants of a two-part P7 proof, a PHY model that
-answers a retrain request in any cycle of the request, the first included, a
-test and an assertion for that answer, and P7 as an assertion in every
-simulation. Every check below passed on the state named beside it, and the
-tests, the models and the proofs know of no data corruption or hang.
+This state is Release 1.2. Its RTL is that of Release 1.1. It differs in its
+verification: the response half of the P7 proof as two stages of 48 cycles
+from any state that meets the invariants, with the invariants that answered
+their counterexamples, a PHY model that answers no retrain request of an end
+in reset, a shared retrain-forcing task, a cover table that `make coverage`
+checks against the checkers, the test `rst_during_retrain` (a listed known
+issue), and a reference model that allows a retry request stamped before a PHY
+stall. Every check below passed on the state named beside it, apart from the
+listed known issues, and the tests, the models and the proofs know of no data
+corruption or hang.
 
 | Check | Command | Result | State it ran on |
 | --- | --- | --- | --- |
-| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 1,411 s | this state, before the read pointer invariants of `mark_control` and the last edits of the documents |
-| Unit layouts, every net routed, no DRC violation, no negative slack at WC and BC | `make pnr UNITS=tlr_rbuf` | `tlr_rbuf` meets every target | RTL of this state, committed budget table |
+| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 1,292 s | this state |
+| Unit layouts, every net routed, no DRC violation, no negative slack at WC and BC | `make pnr UNITS=tlr_rbuf` | `tlr_rbuf` meets every target | RTL of Release 1.1, the same as this state's, committed budget table |
 | The same for the six other units | `make pnr` | 6 of 6 meet every target | RTL of Release 1.0, unchanged in those units |
-| Synthesis of the full-size design | `make synth` | 65,388 cells, +246.0 ps | RTL of this state |
-| Netlist from unknown state and two tests at gate level | `make gls` | pass | netlist of `make synth` of this state |
+| Synthesis of the full-size design | `make synth` | 65,388 cells, +246.0 ps | RTL of Release 1.1, the same as this state's |
+| Netlist from unknown state and two tests at gate level | `make gls` | pass | netlist of `make synth` of Release 1.1 |
 | Murphi models | `make model` | pass | models of this state, unchanged since Release 1.0 |
 | Flat top from global routes | `make pnr-top` | met at WC and BC, 506 nets over the wire allowance | RTL before the retrain exit repair |
-| Deep proofs | `make formal-deep` | 6 of 7 tasks pass, `deep_p7` stopped at step 75 | RTL and deep harness of this state |
+| Deep proofs | `make formal-deep` | 6 of 7 tasks pass, `deep_p7` stopped at step 75 | RTL and deep harness of Release 1.1, the same as this state's |
 
 The known issues above remain. Deadlock freedom (P7) is not proven, the flat
 top is neither routed nor within the wire allowance on every net between
-units, and the other items are listed with their reasons.
+units, `phy_retrain_req` can stay high in the first cycle of a reset, and the
+other items are listed with their reasons.
