@@ -246,6 +246,11 @@ not done.
   table moves 145 budgets of all seven units, so the repair needs all seven
   layouts again, which were not run. `make synth` and `make gls` passed on
   that RTL (64,570 cells, +227.3 ps). The RTL keeps its Release 1.1 form.
+- The reference model lets a retry request trail the expected number by the
+  deliveries since the previous flit started, plus one, because a PHY stall
+  can hold a request that was stamped at its boundary. No deliberate test bug
+  was run to show that the wider check still catches a request stamped from a
+  stale number.
 - The simulation twin of P7, `a_p7_response`, checks a loose bound. At the
   suite's settings the formula of the specification gives 21,000 to 25,000
   cycles, most of it four `INIT_TIMEOUT` periods, so a recovery that is slow
