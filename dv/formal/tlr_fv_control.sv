@@ -54,9 +54,9 @@ module tlr_fv_control #(
 
   localparam [2:0] LINK_DOWN = 3'd0;
   localparam [2:0] LINK_INIT = 3'd1;
+  localparam [2:0] LINK_ACTIVE = 3'd2;
   localparam [2:0] LINK_RETRAIN = 3'd3;
   localparam [2:0] LINK_FATAL = 3'd4;
-  localparam [2:0] LINK_ACTIVE = 3'd2;
   localparam [2:0] SRC_NEW = 3'd4;
 
   // Note a retrain state whose request has already fallen

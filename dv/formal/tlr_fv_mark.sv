@@ -296,8 +296,9 @@ module tlr_fv_mark #(
       reg first_reg = 1'b1;
       reg retrain_start_reg = 1'b0;
       reg active_again_reg = 1'b0;
-      wire retrain_now = u_ends.u_a.link_state == LINK_RETRAIN ||
-          u_ends.u_b.link_state == LINK_RETRAIN;
+      wire in_retrain_a = u_ends.u_a.link_state == LINK_RETRAIN;
+      wire in_retrain_b = u_ends.u_b.link_state == LINK_RETRAIN;
+      wire retrain_now = in_retrain_a || in_retrain_b;
       wire both_active = u_ends.u_a.link_state == LINK_ACTIVE &&
           u_ends.u_b.link_state == LINK_ACTIVE;
 
@@ -332,8 +333,6 @@ module tlr_fv_mark #(
       // a request that stood at the start
       reg retrain_a_reg = 1'b0;
       reg retrain_b_reg = 1'b0;
-      wire in_retrain_a = u_ends.u_a.link_state == LINK_RETRAIN;
-      wire in_retrain_b = u_ends.u_b.link_state == LINK_RETRAIN;
       wire retrain_entry = !first_reg && (in_retrain_a && !retrain_a_reg ||
           in_retrain_b && !retrain_b_reg);
 
