@@ -474,6 +474,23 @@ offer. The task closes by k-induction at depth 4 with bitwuzla.
        written since reset is non-zero, all four once four numbers are
        assigned, and so is every first beat in the read pipeline and the
        replay FIFO.
+   * - ``i_rx_order``, ``i_head_src``
+     - While a flit is under way at a receiver, its in-order and duplicate
+       flags match its number and the expected number, which moves only when
+       a flit ends. The transmit head holds one of the six sources.
+   * - ``i_stamp_*``, ``i_order_*``, ``i_number_*`` (``tlr_fv_mark_stamp``,
+       one for each direction)
+     - Every header on its way from one end to the other, in the transmit
+       head, the output stage, the receiver's input and header stages and its
+       verdict, carries an acknowledge one below the sender's expected number
+       when it was sent. These stamps lie between the receiver's acknowledge
+       pointer and the sender's expected number now, and they never fall from
+       one flit to the next. A retry request or an init flit carries its stamp
+       as its number, and the head's flit type follows its source. A rewind
+       target that waits in the active state is at most 4 numbers behind the
+       asking end's expected number, and an init number held for the
+       activation is not past it and at most 6 behind the holding end's write
+       pointer.
 
 The second part is ``tlr_fv_response.sby``. It runs the same harness with
 ``RESPONSE`` set as well, under these conditions:

@@ -1,6 +1,8 @@
 // Control invariants of one end
 
 module tlr_fv_control #(
+    parameter        SEQ_W         = 4,
+    parameter        WINDOW        = 4,
     parameter [15:0] HOLDOFF_RESET = 16'd0
 ) (
     input wire clk,
@@ -49,7 +51,14 @@ module tlr_fv_control #(
     // Receive verdict and delivery
     input wire       deliver_verdict,
     input wire       out_busy,
-    input wire [1:0] out_beat
+    input wire [1:0] out_beat,
+
+    // Receive header of the flit under way
+    input wire [      1:0] rx_beat,
+    input wire [SEQ_W-1:0] rx_expected,
+    input wire [SEQ_W-1:0] rx_head_seq,
+    input wire             rx_in_order,
+    input wire             rx_duplicate
 );
 
   localparam [2:0] LINK_DOWN = 3'd0;
@@ -58,6 +67,11 @@ module tlr_fv_control #(
   localparam [2:0] LINK_RETRAIN = 3'd3;
   localparam [2:0] LINK_FATAL = 3'd4;
   localparam [2:0] SRC_NEW = 3'd4;
+  localparam [2:0] SRC_IDLE = 3'd5;
+
+  localparam [SEQ_W-1:0] DUP_MIN = (1 << SEQ_W) - WINDOW;
+
+  wire [SEQ_W-1:0] rx_distance = rx_head_seq - rx_expected;
 
   // Note a retrain state whose request has already fallen
   reg stale_reg;
@@ -87,6 +101,9 @@ module tlr_fv_control #(
             !retrain_req && tries == 3'd0 && retrains == 2'd0 && !halt);
       end
 
+      // Transmit head source
+      i_head_src : assert (head_src <= SRC_IDLE);
+
       // No injected or poisoned flit on its way
       i_tx_clean : assert (!head_inject && !head_poison && !out_poison);
 
@@ -101,6 +118,12 @@ module tlr_fv_control #(
       if (link_state != LINK_FATAL && deliver_verdict)
         i_deliver_verdict : assert (out_busy && out_beat == 2'd0);
 
+      // Judge a flit under way against the expected number, which moves
+      // only when a flit ends
+      if (rx_beat != 2'd0)
+        i_rx_order : assert (rx_in_order == (rx_distance == 0) &&
+            rx_duplicate == (rx_distance >= DUP_MIN));
+
       // Active link after a finished exchange
       if (link_state == LINK_ACTIVE) i_active_fresh : assert (!init_fresh);
 
@@ -112,6 +135,8 @@ module tlr_fv_control #(
 endmodule
 
 bind tlr_top tlr_fv_control #(
+    .SEQ_W        (SEQ_W),
+    .WINDOW       (WINDOW),
     .HOLDOFF_RESET(HOLDOFF_RESET)
 ) u_control (
     .clk            (clk),
@@ -146,5 +171,10 @@ bind tlr_top tlr_fv_control #(
     .write_open     (u_rbuf.wr_open_reg),
     .deliver_verdict(u_rx.deliver_reg),
     .out_busy       (u_rx.out_busy_reg),
-    .out_beat       (u_rx.out_beat_reg)
+    .out_beat       (u_rx.out_beat_reg),
+    .rx_beat        (u_rx.beat_reg),
+    .rx_expected    (u_rx.expected_reg),
+    .rx_head_seq    (u_rx.hdr_seq_reg),
+    .rx_in_order    (u_rx.hdr_in_order_reg),
+    .rx_duplicate   (u_rx.hdr_duplicate_reg)
 );

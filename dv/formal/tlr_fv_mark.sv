@@ -1,5 +1,43 @@
 // Marked flit across a lossy pair
 
+// Connect the header stamp checker of one direction, from the asking end's
+// transmitter to the answering end's receiver
+`define TLR_FV_STAMP_PATHS(NAME, ASK, ANSWER, HELD) \
+  tlr_fv_mark_stamp NAME ( \
+      .clk          (clk), \
+      .check        (rst_n && !fatal), \
+      .expected     (ASK.u_rx.expected_reg), \
+      .acked        (ANSWER.u_rbuf.ack_ptr_reg), \
+      .written      (ANSWER.u_rbuf.wr_ptr_reg), \
+      .head_valid   (ASK.u_tx.head_valid_reg), \
+      .head_src     (ASK.u_tx.head_src_reg), \
+      .head_beat    (ASK.u_tx.head_beat_reg), \
+      .head_data    (ASK.u_tx.head_data_reg[15:0]), \
+      .out_valid    (ASK.u_tx.out_valid_reg), \
+      .out_sof      (ASK.u_tx.out_sof_reg), \
+      .out_data     (ASK.u_tx.out_data_reg[15:0]), \
+      .in_valid     (ANSWER.u_rx.in_valid_reg), \
+      .in_sof       (ANSWER.u_rx.in_sof_reg), \
+      .in_data      (ANSWER.u_rx.in_data_reg[15:0]), \
+      .hdr_request  (ANSWER.u_rx.hdr_retry_req_reg), \
+      .hdr_init     (ANSWER.u_rx.hdr_init_reg), \
+      .hdr_beat     (ANSWER.u_rx.beat_reg), \
+      .hdr_seq      (ANSWER.u_rx.hdr_seq_reg), \
+      .hdr_ack      (ANSWER.u_rx.hdr_ack_reg), \
+      .verdict      (ANSWER.u_rx.retry_req_reg), \
+      .verdict_init (ANSWER.u_rx.init_reg), \
+      .verdict_open (ANSWER.u_rx.noninit_reg), \
+      .verdict_seq  (ANSWER.u_rx.seq_reg), \
+      .verdict_ack  (ANSWER.u_rx.ack_seq_reg), \
+      .target_held  (HELD), \
+      .target       (ANSWER.u_rrsm.rewind_seq_reg), \
+      .peer_held    (ANSWER.link_state == LINK_INIT && ANSWER.u_init.phase_reg || \
+          ANSWER.link_activate), \
+      .peer_seq     (ANSWER.u_init.peer_seq_reg), \
+      .activate_held(ANSWER.u_rrsm.init_check_reg), \
+      .activate_seq (ANSWER.u_rrsm.peer_seq_reg) \
+  );
+
 module tlr_fv_mark #(
     // Follow marked flits from A to B, from B to A, or both
     parameter MARK_AB = 1,
@@ -39,6 +77,7 @@ module tlr_fv_mark #(
 );
 
   localparam MARK_BIT = 32;
+  localparam [2:0] LINK_INIT = 3'd1;
   localparam [2:0] LINK_ACTIVE = 3'd2;
   localparam [2:0] LINK_RETRAIN = 3'd3;
   localparam [2:0] LINK_FATAL = 3'd4;
@@ -265,6 +304,12 @@ module tlr_fv_mark #(
           if (rest_b) i_replay_rest_b : assert (rest_held_b || rest_read_b);
         end
       end
+
+      // Keep the header stamps of each direction in order, and every retry
+      // request, init number and waiting rewind target at or behind the
+      // asking end's expected number
+      `TLR_FV_STAMP_PATHS(u_stamp_ab, u_ends.u_b, u_ends.u_a, held_a)
+      `TLR_FV_STAMP_PATHS(u_stamp_ba, u_ends.u_a, u_ends.u_b, held_b)
     end
   endgenerate
 
@@ -400,6 +445,7 @@ module tlr_fv_mark #(
               stage_wait_reg >= RETRY_TIMEOUT[7:0]));
         end
       end
+
     end
   endgenerate
 
@@ -414,5 +460,135 @@ module tlr_fv_mark #(
     if (!wrapped_a) assume (!mark_now_a);
   end
 `endif
+
+endmodule
+
+// Header stamps of one direction
+
+module tlr_fv_mark_stamp (
+    input wire clk,
+    input wire check,
+
+    // Asking end, and the answering end's window
+    input wire [ 3:0] expected,
+    input wire [ 3:0] acked,
+    input wire [ 3:0] written,
+    input wire        head_valid,
+    input wire [ 2:0] head_src,
+    input wire [ 1:0] head_beat,
+    input wire [15:0] head_data,
+    input wire        out_valid,
+    input wire        out_sof,
+    input wire [15:0] out_data,
+
+    // Answering end
+    input wire        in_valid,
+    input wire        in_sof,
+    input wire [15:0] in_data,
+    input wire        hdr_request,
+    input wire        hdr_init,
+    input wire [ 1:0] hdr_beat,
+    input wire [ 3:0] hdr_seq,
+    input wire [ 3:0] hdr_ack,
+    input wire        verdict,
+    input wire        verdict_init,
+    input wire        verdict_open,
+    input wire [ 3:0] verdict_seq,
+    input wire [ 3:0] verdict_ack,
+    input wire        target_held,
+    input wire [ 3:0] target,
+    input wire        peer_held,
+    input wire [ 3:0] peer_seq,
+    input wire        activate_held,
+    input wire [ 3:0] activate_seq
+);
+
+  localparam [3:0] TYPE_RETRY_REQ = 4'h3;
+  localparam [3:0] TYPE_INIT = 4'h5;
+  localparam [2:0] SRC_INIT = 3'd0;
+  localparam [2:0] SRC_RETRY_REQ = 3'd1;
+  localparam [3:0] TARGET_LAG = 4'd4;
+  localparam [3:0] PEER_LAG = 4'd6;
+
+  // Find a header at each place on the way
+  wire head_first = head_valid && head_beat == 2'd0;
+  wire out_first = out_valid && out_sof;
+  wire in_first = in_valid && in_sof;
+  wire hdr_held = hdr_beat != 2'd0;
+  wire verdict_held = verdict_open || verdict_init;
+
+  // Stamp every header with the expected number it was sent with, one past
+  // its acknowledge, and measure it behind the expected number now
+  wire [3:0] head_behind = expected - head_data[15:12] - 4'd1;
+  wire [3:0] out_behind = expected - out_data[15:12] - 4'd1;
+  wire [3:0] in_behind = expected - in_data[15:12] - 4'd1;
+  wire [3:0] hdr_behind = expected - hdr_ack - 4'd1;
+  wire [3:0] verdict_behind = expected - verdict_ack - 4'd1;
+  wire [3:0] acked_behind = expected - acked;
+
+  // A retry request or init flit carries its stamp as its number
+  wire head_numbered = head_src == SRC_RETRY_REQ || head_src == SRC_INIT;
+  wire out_numbered = out_data[3:0] == TYPE_RETRY_REQ || out_data[3:0] == TYPE_INIT;
+  wire in_numbered = in_data[3:0] == TYPE_RETRY_REQ || in_data[3:0] == TYPE_INIT;
+
+  // Type each source
+  reg [3:0] head_type;
+
+  always @(*) begin
+    case (head_src)
+      SRC_INIT: head_type = TYPE_INIT;
+      SRC_RETRY_REQ: head_type = TYPE_RETRY_REQ;
+      3'd2: head_type = 4'h4;
+      3'd5: head_type = 4'h2;
+      default: head_type = 4'h1;
+    endcase
+  end
+
+  // Measure the numbers held at the answering end
+  wire [3:0] target_behind = expected - target;
+  wire [3:0] peer_lag = written - peer_seq;
+  wire [3:0] peer_behind = expected - peer_seq;
+  wire [3:0] activate_lag = written - activate_seq;
+  wire [3:0] activate_behind = expected - activate_seq;
+
+  always @(posedge clk) begin
+    if (check) begin
+      // Stamps lie between the acknowledge pointer and the expected number
+      if (head_first) i_stamp_head : assert (head_behind <= acked_behind);
+      if (out_first) i_stamp_out : assert (out_behind <= acked_behind);
+      if (in_first) i_stamp_in : assert (in_behind <= acked_behind);
+      if (hdr_held) i_stamp_hdr : assert (hdr_behind <= acked_behind);
+      if (verdict_held) i_stamp_verdict : assert (verdict_behind <= acked_behind);
+
+      // Stamps never fall along the way
+      if (verdict_held && hdr_held) i_order_verdict_hdr : assert (verdict_behind >= hdr_behind);
+      if (verdict_held && in_first) i_order_verdict_in : assert (verdict_behind >= in_behind);
+      if (verdict_held && out_first) i_order_verdict_out : assert (verdict_behind >= out_behind);
+      if (verdict_held && head_first)
+        i_order_verdict_head : assert (verdict_behind >= head_behind);
+      if (hdr_held && in_first) i_order_hdr_in : assert (hdr_behind >= in_behind);
+      if (hdr_held && out_first) i_order_hdr_out : assert (hdr_behind >= out_behind);
+      if (hdr_held && head_first) i_order_hdr_head : assert (hdr_behind >= head_behind);
+      if (in_first && out_first) i_order_in_out : assert (in_behind >= out_behind);
+      if (in_first && head_first) i_order_in_head : assert (in_behind >= head_behind);
+      if (out_first && head_first) i_order_out_head : assert (out_behind >= head_behind);
+
+      // Numbered flits, whose type in the head follows the source
+      if (head_first) i_number_type : assert (head_data[3:0] == head_type);
+      if (head_first && head_numbered)
+        i_number_head : assert (head_data[7:4] == head_data[15:12] + 4'd1);
+      if (out_first && out_numbered)
+        i_number_out : assert (out_data[7:4] == out_data[15:12] + 4'd1);
+      if (in_first && in_numbered) i_number_in : assert (in_data[7:4] == in_data[15:12] + 4'd1);
+      if (hdr_held && (hdr_request || hdr_init)) i_number_hdr : assert (hdr_seq == hdr_ack + 4'd1);
+      if (verdict || verdict_init) i_number_verdict : assert (verdict_seq == verdict_ack + 4'd1);
+
+      // Held rewind target and init numbers
+      if (target_held) i_number_target : assert (target_behind <= TARGET_LAG);
+      if (peer_held) i_number_peer : assert (peer_lag <= PEER_LAG && peer_behind <= peer_lag);
+      if (activate_held)
+        i_number_activate : assert (activate_lag <= PEER_LAG && activate_behind <= activate_lag);
+    end
+  end
 
 endmodule
