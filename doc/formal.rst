@@ -107,7 +107,8 @@ Properties
        freedom; of the two-part proof the invariants are proved by induction
        and the two response stages are bounded at 48 cycles from any state
        that meets them, but a chain of stages is bounded only if the retries
-       stop succeeding without a delivery, see P7 in two parts)
+       stop succeeding without a delivery, which two attempts with a
+       quiet-age check did not show, see P7 in two parts)
      - ``a_p7_response``
 
 P1 checks a tag that each accepted flit carries in byte 4, so a lost,
@@ -705,7 +706,9 @@ end. Their counterexamples on the way, in order:
        own retry flits, and B delivered at step 41.
      - Not a hang. The bound was raised to 48.
 
-Results of the two parts in the ``.ci/run`` run of this state (see Results):
+Results of the two parts in the ``.ci/run`` run of the state before the
+invariants ``i_rx_order``, ``i_head_src`` and those of ``tlr_fv_mark_stamp``
+joined (see Results):
 
 .. list-table::
    :header-rows: 1
@@ -747,6 +750,9 @@ Results of the two parts in the ``.ci/run`` run of this state (see Results):
      - 55
 
 Alone on the machine, with ``sby -f``, the stages took 215 s and 309 s.
+With the three additions, by hand beside up to three other proofs,
+``mark_control`` passed in 125 s, ``response_stage1`` in 424 s and
+``response_stage2`` in 496 s. ``.ci/run`` was not run on this state.
 
 ``mark_control``, the two stages and the three reach tasks run in CI.
 ``response_bmc``
@@ -765,8 +771,9 @@ timeouts or the defaults. The second part leaves out stalls beyond its budget
 of 4 cycles, a retrain answer later than the request's second cycle, and a
 PHY that drops ``phy_link_up``.
 
-Three deliberate test bugs were applied, each to a copy of the repository, to
-check that the two-part proof can fail.
+Four deliberate test bugs were applied, each to a copy of the repository, to
+check that the two-part proof can fail. They are test bugs, not switches in
+the product.
 
 .. list-table::
    :header-rows: 1
@@ -788,11 +795,169 @@ check that the two-part proof can fail.
        ``response_stage2`` fails at step 49 (194 s): B sits at its last try
        with its timer stopped at 2, ignores the lost verdicts that A's flits
        cause, and nothing rises, retrains or settles.
+   * - ``tlr_lrsm`` takes an in-order idle flit as a failure once a retry
+       has succeeded, so a closed retry opens again on the next idle flit and
+       closes on the one after
+     - ``mark_control`` (171 s), ``response_stage1`` (383 s) and
+       ``response_stage2`` (408 s) pass, because each opening is followed by
+       a rise that ends the stage. ``response_open_active56`` fails at step
+       57 (431 s): A, active with its retry closed for 56 cycles, opens a
+       retry on an in-order idle flit from B. On the product the same task
+       is undecided at that step (see Retry openings on a quiet channel), so
+       this copy shows what the check catches, not yet a check that passes
+       without the bug.
 
 The first two failures come from the induction step of the first part, so
 they show that the invariants no longer close, not a trace from reset. The
 stages were not run on those two copies. The third copy is the case that only
-the second part can catch.
+the second part can catch. The fourth is a retry that keeps opening and
+closing on a quiet channel, which only a bound on the openings can catch.
+
+Retry openings on a quiet channel
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The chain above is finite only if the retries stop succeeding without the
+awaited delivery. A success closes a retry, so every success after the first
+at an end needs an opening before it. The quiet-age tasks of
+``tlr_fv_response.sby`` check when a retry can still open on a quiet channel.
+They run the response harness under the conditions of the stages, with
+``QUIET_AGE`` set. A counter ages the quiet period from the start and stops at
+``QUIET_AGE``. With ``AGE_ACTIVE`` set, it starts again from 0 in every cycle
+in which an end is not active. Once the age is reached, ``q_open_a`` and
+``q_open_b`` assert that neither end opens a retry on a receive verdict, that
+is on ``rx_bad`` or ``rx_lost`` while the end is active with its retry closed.
+An init timeout that opens a retry also raises its retrain count, so the chain
+already counts it as a rise, and the check leaves it out.
+
+Each task is bounded at a depth of ``QUIET_AGE`` + 2, but a pass covers every
+later cycle as well. The start state is any state that meets the invariants.
+For a cycle t of a quiet trace from reset, the state ``QUIET_AGE`` cycles
+earlier is reached from reset, so it meets them, and the check from there
+covers cycle t.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Age counted from
+     - ``QUIET_AGE``
+     - Depth
+     - Result
+     - Wall time (s)
+   * - ``response_open``
+     - the start
+     - 32
+     - 34
+     - FAIL at step 33
+     - 183
+   * - ``response_open_active``
+     - the last cycle with an end not active
+     - 24
+     - 26
+     - FAIL at step 25
+     - 264
+   * - ``response_open_active32``
+     - the last cycle with an end not active
+     - 32
+     - 34
+     - FAIL at step 33
+     - 300
+   * - ``response_open_active56``
+     - the last cycle with an end not active
+     - 56
+     - 58
+     - UNDECIDED, every step up to 56 passed, stopped in step 57
+     - 2,308
+
+The times are of the last run of each task, with ``sby -f`` by hand beside up
+to three other proofs. The last runs of ``response_open_active`` and
+``response_open_active32`` were made before ``i_head_src`` joined the
+invariants. The trace of ``response_open_active32`` has an opening at age 32,
+so it also fails ``response_open_active``. ``response_open_active56`` spent
+its last 34 minutes in step 57 and was stopped, and a run with ABC's register
+merging first (``abc scorr; dc2; bmc3 -c``) was stopped after 11 minutes in
+the same step, so the task counts as failed. None of these tasks is in a task
+set of ``scripts/formal.sh``.
+
+The counterexamples, in the order in which they were found, and their class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task, check
+     - Counterexample
+     - Class and answer
+   * - ``response_open``, every opening
+     - A has been in a non-fresh exchange since step 4. B's own exchange
+       times out at step 15, B retrains at step 17 and becomes active at step
+       27, too late for A, whose exchange times out at step 32 and opens its
+       retry.
+     - Not a hang. The opening raises A's retrain count, which the chain
+       counts, so openings by an init timeout were left out of the check.
+   * - ``response_open``, openings on a verdict
+     - B starts at its last try, in an exchange. It becomes active at step 17
+       and its retry timer of 8 cycles runs out at step 25, before A (active
+       at step 26) has replayed anything. B escalates and retrains at step 27,
+       cutting a replayed flit short, and A opens its retry on the cut flit at
+       step 32.
+     - Not a hang. The opening follows a retrain, which the chain counts. The
+       age was made to start again whenever an end is not active.
+   * - ``response_open_active``, before the new invariants
+     - Free receiver state: a header flagged in order whose number is not
+       the expected one, and a retry request or init number ahead of the
+       asking end's expected number, so an end rewound past its peer and
+       its peer found the gap at step 25.
+     - Not reached. ``i_rx_order`` and the stamp invariants
+       (``tlr_fv_mark_stamp``)
+   * - ``response_open_active``, with them
+     - B's transmit head starts with a source code of 6, which no
+       transmitter chooses, so the flit in it is neither new nor replayed. B
+       replays from a number whose earlier flits were lost before the start,
+       and A finds the gap at step 24.
+     - Not reached. ``i_head_src``
+   * - ``response_open_active32``
+     - B's flit 0, sent before the start, was dropped. For 32 cycles B sends
+       only its own retry requests, retry acknowledges and a replayed
+       duplicate from its replay FIFO, and no idle or new flit, so A, which
+       expects 0, finds the gap only when B sends flit 1 at step 26 and opens
+       its retry at step 32. B's own retry succeeds at step 24.
+     - Not a hang: the retry that opens asks for flit 0, which B still
+       holds. Whether a reset trace reaches the start, with a replay under
+       way beside a new flit in B's transmit head, was not settled. An
+       invariant that forbids it fails, because a flit that is drained into
+       the buffer as the link leaves the active state can sit beside a
+       replay. The age was raised to 56.
+
+The invariants ``i_rx_order``, ``i_head_src`` and those of
+``tlr_fv_mark_stamp`` were added for these tasks and are proved by
+``mark_control``, so the stages and the quiet-age tasks assume only what is
+proved. The stages pass with them as before.
+
+Even with the check passed, the chain's bound does not follow. The check
+limits the openings in each period in which both ends stay active: after the
+first ``QUIET_AGE`` cycles of such a period no retry opens on a verdict, so
+each end succeeds at most once more before the period ends. A period ends
+when an end retrains or restarts, a retrain follows an escalation, and a
+success clears the retrain count. A new period can therefore follow every
+escalation, and the escalations are bounded only between two successes, so
+the count of successes and the count of periods are each bounded only in
+terms of the other. A proof that the periods stop is still missing. One form is a
+third stage that starts where both ends have just become active and shows
+that within a bound an end is fatal, B delivers, nothing is owed, or both
+retries are closed and no retrain is requested, with no rise of either
+retrain count on the way. From
+such a state, once the check's age has passed, no retry can open, rise or
+escalate and no end can leave the active state, so only a delivery, a
+settled end or a stall can end the following stages. That stage was not
+written.
+
+P7 is therefore listed as not proven after two attempts. The first attempt
+checked every opening after 32 quiet cycles, and the second only openings on
+a verdict, with the age counted from the start (32 cycles) and from the last
+cycle in which an end was not active (24, 32 and 56 cycles). What stands at
+the end of them is in the tables above: the invariants of ``mark_control``
+with the three additions, the two stages, and the quiet-age check at 56
+cycles, undecided in its last step.
 
 Environment and abstractions
 ----------------------------
@@ -867,8 +1032,10 @@ Results
 -------
 
 The table below is the ``make formal`` stage of one run of ``.ci/run`` on
-this state, on two jobs beside the tests and the mutants, which took 1,286 s in
-all. The times are longer than on an idle machine and vary from run to run.
+the state before the invariants of the quiet-age work joined
+``mark_control``, on two jobs beside the tests and the mutants, which took
+1,286 s in all. ``mark_control`` and the two stages were run again by hand on
+this state (see Counterexamples). The times are longer than on an idle machine and vary from run to run.
 The FIFO tasks take about a second each, and their processor time rounds to
 zero. Each ``.sby`` file holds the time limit of its tasks: 900 s, 1,200 s for
 the quiet harness, 1,800 s for the two response stages, and 600 s for the
@@ -1401,7 +1568,9 @@ any state that meets them the two response stages show that within 48 cycles
 an end is fatal, B delivers, nothing is owed, a retry machine's count rises, an
 end enters retrain, a PHY stalls or the link state changes. Chained, the stages bound a wait
 only in terms of the number of times the retries close without the awaited
-delivery, and that number is not bounded by any proof. The bound of 100 cycles
+delivery, and that number is not bounded by any proof. The quiet-age check
+limits the retry openings within each period in which both ends stay active,
+but not the number of such periods (see Retry openings on a quiet channel). The bound of 100 cycles
 is not reached by the chain even where it applies. ``deep_p7`` needs a depth of 212 for a failing period that
 reaches a retrain and its init exchange followed by the whole bound, and it
 reached its limit of 4,200 s with every step up to 75 passed, before any

@@ -1000,3 +1000,11 @@ replayed duplicates at four cycles a flit, and 64 cycles cover the flit
 boundaries and the transmit and receive pipelines. The bound covers every
 escalation that the retry rules allow, so it is far above the time a single
 recovery takes.
+
+This bound is checked in simulation only, in every test of the testbench. No
+proof reaches it or any other bound on the whole wait. On the reduced build,
+with a ``RETRY_TIMEOUT`` of 8 and an ``INIT_TIMEOUT`` of 28, the proofs show
+that from any state the link can reach, a quiet channel brings a delivery,
+a fatal end or a counted retry event (a rise of a retry count, a retrain, a
+stall or a change of link state) within 48 cycles, but not that these events
+stop (see *Formal proofs*, section *P7 in two parts*).

@@ -55,7 +55,12 @@ module tlr_fv_mark #(
     parameter STALL_BUDGET = 4,
     // Check one stage of the response instead, within STAGE_BOUND cycles
     parameter STAGE = 0,
-    parameter STAGE_BOUND = 40
+    parameter STAGE_BOUND = 40,
+    // Check that no retry opens once the channel has been quiet for
+    // QUIET_AGE cycles, counted from the start or, with AGE_ACTIVE set, from
+    // the last cycle in which an end was not active
+    parameter QUIET_AGE = 0,
+    parameter AGE_ACTIVE = 0
 ) (
     input wire clk,
 
@@ -446,6 +451,26 @@ module tlr_fv_mark #(
         end
       end
 
+      // Age the quiet period, saturating at QUIET_AGE
+      reg [7:0] quiet_age_reg = 8'd0;
+      wire age_restart = AGE_ACTIVE != 0 && !both_active;
+
+      always @(posedge clk) begin
+        if (age_restart) quiet_age_reg <= 8'd0;
+        else if (quiet_age_reg < QUIET_AGE) quiet_age_reg <= quiet_age_reg + 8'd1;
+      end
+
+      // Open no retry on a receive verdict once the age is reached. An init
+      // timeout that opens a retry also escalates, so the chain counts it.
+      wire opening_a = u_ends.u_a.u_lrsm.open_now && !u_ends.u_a.u_lrsm.init_failed;
+      wire opening_b = u_ends.u_b.u_lrsm.open_now && !u_ends.u_b.u_lrsm.init_failed;
+
+      always @(posedge clk) begin
+        if (QUIET_AGE != 0 && !fatal && quiet_age_reg >= QUIET_AGE && !age_restart) begin
+          q_open_a : assert (!opening_a);
+          q_open_b : assert (!opening_b);
+        end
+      end
     end
   endgenerate
 

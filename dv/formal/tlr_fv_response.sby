@@ -7,6 +7,10 @@ stage1
 stage2
 stage1_reach
 stage2_reach
+open
+open_active
+open_active32
+open_active56
 
 [options]
 bmc: mode bmc
@@ -37,6 +41,20 @@ stage2_reach: mode bmc
 stage2_reach: depth 40
 stage2_reach: timeout 900
 stage2_reach: expect fail
+# The quiet-age tasks run by hand only, because each fails or ends
+# undecided on this state.
+open: mode bmc
+open: depth 34
+open: timeout 1800
+open_active: mode bmc
+open_active: depth 26
+open_active: timeout 1800
+open_active32: mode bmc
+open_active32: depth 34
+open_active32: timeout 1800
+open_active56: mode bmc
+open_active56: depth 58
+open_active56: timeout 5400
 
 [engines]
 bmc: abc bmc3 -c
@@ -47,6 +65,10 @@ stage1: abc bmc3 -c
 stage2: abc bmc3 -c
 stage1_reach: abc bmc3 -c
 stage2_reach: abc bmc3 -c
+open: abc bmc3 -c
+open_active: abc bmc3 -c
+open_active32: abc bmc3 -c
+open_active56: abc bmc3 -c
 
 [script]
 bmc: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G RETRY_TIMEOUT=8 -G INIT_TIMEOUT=28 -G HOLDOFF_RESET=16 -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_mark_end.sv dv/formal/tlr_fv_control.sv dv/formal/tlr_fv_mark_flow.sv dv/formal/tlr_fv_mark.sv
@@ -54,6 +76,10 @@ merged: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G RETRY_TIMEOUT=8 -G
 pdr: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G RETRY_TIMEOUT=8 -G INIT_TIMEOUT=28 -G HOLDOFF_RESET=16 -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_mark_end.sv dv/formal/tlr_fv_control.sv dv/formal/tlr_fv_mark_flow.sv dv/formal/tlr_fv_mark.sv
 reach: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G RETRY_TIMEOUT=8 -G INIT_TIMEOUT=28 -G HOLDOFF_RESET=16 -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_mark_end.sv dv/formal/tlr_fv_control.sv dv/formal/tlr_fv_mark_flow.sv dv/formal/tlr_fv_mark.sv
 stage1: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G STAGE=1 -G STAGE_BOUND=48 -G RETRY_TIMEOUT=8 -G INIT_TIMEOUT=28 -G HOLDOFF_RESET=16 -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_mark_end.sv dv/formal/tlr_fv_control.sv dv/formal/tlr_fv_mark_flow.sv dv/formal/tlr_fv_mark.sv
+open: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G QUIET_AGE=32 -G RETRY_TIMEOUT=8 -G INIT_TIMEOUT=28 -G HOLDOFF_RESET=16 -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_mark_end.sv dv/formal/tlr_fv_control.sv dv/formal/tlr_fv_mark_flow.sv dv/formal/tlr_fv_mark.sv
+open_active: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G QUIET_AGE=24 -G AGE_ACTIVE=1 -G RETRY_TIMEOUT=8 -G INIT_TIMEOUT=28 -G HOLDOFF_RESET=16 -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_mark_end.sv dv/formal/tlr_fv_control.sv dv/formal/tlr_fv_mark_flow.sv dv/formal/tlr_fv_mark.sv
+open_active32: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G QUIET_AGE=32 -G AGE_ACTIVE=1 -G RETRY_TIMEOUT=8 -G INIT_TIMEOUT=28 -G HOLDOFF_RESET=16 -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_mark_end.sv dv/formal/tlr_fv_control.sv dv/formal/tlr_fv_mark_flow.sv dv/formal/tlr_fv_mark.sv
+open_active56: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G QUIET_AGE=56 -G AGE_ACTIVE=1 -G RETRY_TIMEOUT=8 -G INIT_TIMEOUT=28 -G HOLDOFF_RESET=16 -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_mark_end.sv dv/formal/tlr_fv_control.sv dv/formal/tlr_fv_mark_flow.sv dv/formal/tlr_fv_mark.sv
 stage2: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G STAGE=2 -G STAGE_BOUND=48 -G RETRY_TIMEOUT=8 -G INIT_TIMEOUT=28 -G HOLDOFF_RESET=16 -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_mark_end.sv dv/formal/tlr_fv_control.sv dv/formal/tlr_fv_mark_flow.sv dv/formal/tlr_fv_mark.sv
 stage1_reach: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G STAGE=1 -G STAGE_BOUND=48 -G RETRY_TIMEOUT=8 -G INIT_TIMEOUT=28 -G HOLDOFF_RESET=16 -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_mark_end.sv dv/formal/tlr_fv_control.sv dv/formal/tlr_fv_mark_flow.sv dv/formal/tlr_fv_mark.sv
 stage2_reach: read_slang -G MARK_BA=1 -G CONTROL=1 -G RESPONSE=1 -G STAGE=2 -G STAGE_BOUND=48 -G RETRY_TIMEOUT=8 -G INIT_TIMEOUT=28 -G HOLDOFF_RESET=16 -I rtl --top tlr_fv_mark dv/formal/quiet/tlr_crc32_beat.v dv/formal/quiet/tlr_secded_enc.v dv/formal/quiet/tlr_secded_dec.v rtl/tlr_sram_sp.v rtl/tlr_fifo.v rtl/tlr_tx.v rtl/tlr_rbuf.v rtl/tlr_rx.v rtl/tlr_lrsm.v rtl/tlr_rrsm.v rtl/tlr_init.v rtl/tlr_csr.v rtl/tlr_top.v dv/formal/quiet/fakeram7_256x256.v dv/formal/quiet/fakeram7_256x32.v dv/formal/tlr_fv_channel.sv dv/formal/tlr_fv_two_end.sv dv/formal/tlr_fv_mark_end.sv dv/formal/tlr_fv_control.sv dv/formal/tlr_fv_mark_flow.sv dv/formal/tlr_fv_mark.sv
@@ -82,6 +108,14 @@ stage1_reach: chformal -assert2assume c:* c:*w_stage_active %d
 stage2_reach: chformal -remove c:*p7_response_* c:*s_stage c:*w_retrain_start c:*w_stage_active
 stage2_reach: chformal -assert2assume c:* c:*w_stage_delivered %d
 reach: chformal -assert2assume c:* c:*w_retrain_start %d
+open: chformal -remove c:w_* c:*.w_* c:*p7_response_* c:*s_stage
+open: chformal -assert2assume c:* c:*q_open_* %d
+open_active: chformal -remove c:w_* c:*.w_* c:*p7_response_* c:*s_stage
+open_active: chformal -assert2assume c:* c:*q_open_* %d
+open_active32: chformal -remove c:w_* c:*.w_* c:*p7_response_* c:*s_stage
+open_active32: chformal -assert2assume c:* c:*q_open_* %d
+open_active56: chformal -remove c:w_* c:*.w_* c:*p7_response_* c:*s_stage
+open_active56: chformal -assert2assume c:* c:*q_open_* %d
 
 [files]
 rtl/tlr_defs.vh ../../rtl/tlr_defs.vh
