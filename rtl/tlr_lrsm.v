@@ -38,6 +38,7 @@ module tlr_lrsm #(
     output wire             lrsm_fatal,
     output wire             crc_corrected,
     output wire [SEQ_W-1:0] crc_corrected_seq,
+    output wire             retrain_req,
     output wire             retrain_event
 );
 
@@ -179,7 +180,12 @@ module tlr_lrsm #(
     end
   end
 
-  assign phy_retrain_req = retrain_req_reg;
+  // Gate the PHY's request with rst_n, because the flop still holds a request
+  // in the first cycle of a reset. The units inside take the flop itself, as
+  // they are in reset in the same cycle and their port budgets leave no room
+  // for the gate.
+  assign phy_retrain_req = retrain_req_reg && rst_n;
+  assign retrain_req = retrain_req_reg;
   assign retry_open = open_reg;
   assign lrsm_fatal = fatal_reg;
   assign crc_corrected = crc_corrected_reg;

@@ -104,6 +104,7 @@ module tlr_top #(
   wire                       lrsm_fatal;
   wire                       crc_corrected;
   wire [          SEQ_W-1:0] crc_corrected_seq;
+  wire                       retrain_req;
   wire                       retrain_event;
 
   // Remote retry
@@ -273,6 +274,7 @@ module tlr_top #(
       .lrsm_fatal        (lrsm_fatal),
       .crc_corrected     (crc_corrected),
       .crc_corrected_seq (crc_corrected_seq),
+      .retrain_req       (retrain_req),
       .retrain_event     (retrain_event)
   );
 
@@ -311,7 +313,7 @@ module tlr_top #(
       .rst_n             (rst_n),
       .link_reset        (link_reset),
       .phy_link_up       (phy_link_up),
-      .phy_retrain_req   (phy_retrain_req),
+      .phy_retrain_req   (retrain_req),
       .phy_retrain_done  (phy_retrain_done),
       .rx_init           (rx_init),
       .rx_noninit        (rx_noninit),
@@ -368,7 +370,7 @@ module tlr_top #(
       .link_state       (link_state),
       .init_fresh       (init_fresh),
       .retry_open       (retry_open),
-      .phy_retrain_req  (phy_retrain_req),
+      .phy_retrain_req  (retrain_req),
       .rx_expected      (rx_expected),
       .wr_ptr           (wr_ptr),
       .ack_ptr          (ack_ptr),
