@@ -64,9 +64,11 @@ formal-deep:
 synth:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/synth bash scripts/synth.sh
 
-# Derive the unit port budgets in syn/unit_budget.tcl from the synthesized top
+# Derive the unit port budgets in syn/unit_budget.tcl from the synthesized top,
+# with the options of scripts/budget.py in BUDGET_OPTIONS
 budget:
-	BUILD_DIR=$(abspath $(BUILD_DIR))/budget bash scripts/budget.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR))/budget $(if $(BUDGET_OPTIONS),BUDGET_OPTIONS="$(BUDGET_OPTIONS)") \
+	  bash scripts/budget.sh
 
 # Lay out the seven units of tlr_top, or those named in UNITS, and check all seven
 pnr:

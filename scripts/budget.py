@@ -4,6 +4,7 @@
 import argparse
 import os
 import re
+import shlex
 import sys
 from collections import defaultdict
 
@@ -11,9 +12,11 @@ PERIOD = 1875.0
 TOP_SHARE = 0.30
 TOP_INPUT = TOP_SHARE * PERIOD
 TOP_OUTPUT = PERIOD - TOP_SHARE * PERIOD
+WIRE = 60.0
 MARGIN = 50.0
 ROUNDING = 0.1
 BIT = re.compile(r"\[\d+\]$")
+ROW = re.compile(r"set unit_budget\((\w+),(input|output),(\w+)\) (\d+\.\d)(  ;# no path)?$")
 
 
 class GraphError(Exception):
@@ -52,6 +55,21 @@ def read_graph(path):
     if not units:
         raise GraphError(f"{path}: no units")
     return units, pins, top_ports, reg_out, in_reg, in_out
+
+
+def read_table(path):
+    rows = {}
+    with open(path) as table:
+        for number, line in enumerate(table, 1):
+            text = line.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = ROW.match(text)
+            if not match:
+                raise GraphError(f"{path}:{number}: unparsed line {text!r}")
+            module, direction, port, delay, no_path = match.groups()
+            rows[(module, direction, port)] = (float(delay), no_path is not None)
+    return rows
 
 
 class Net:
@@ -245,26 +263,66 @@ class Budget:
             self.assign(*self.worst_path(name, early, late))
 
 
+# Fix every net's point from the committed rows on it, but for the renewed ones
+def keep_points(rows, renew, units, nets, port_net, allowance):
+    instance_of = {module: instance for instance, module in units.items()}
+    for key in renew:
+        module, direction, port = key
+        if key not in rows or port_net.get((instance_of.get(module), port), ("",))[0] != direction:
+            raise GraphError(f"--renew {','.join(key)} names no committed row of a present port")
+    points = defaultdict(list)
+    for key, (delay, no_path) in sorted(rows.items()):
+        module, direction, port = key
+        found = port_net.get((instance_of.get(module), port))
+        if no_path or key in renew or found is None or found[0] != direction:
+            continue
+        net = nets[found[1]]
+        point = PERIOD - delay if direction == "output" else delay - net.wire(allowance)
+        points[net.name].append((point, ",".join(key)))
+    for name, kept in sorted(points.items()):
+        net = nets[name]
+        if net.fixed is not None:
+            kept.append((net.fixed, "top input"))
+        if max(kept)[0] - min(kept)[0] > ROUNDING / 2:
+            rows_text = ", ".join(f"{text} at {point:.1f} ps" for point, text in kept)
+            raise GraphError(f"the committed rows of net {name} disagree: {rows_text}")
+        net.fixed = round(kept[0][0], 1)
+    return set(points)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Derive unit port budgets from tlr_top's timing graph")
     parser.add_argument("graph")
     parser.add_argument("table")
-    parser.add_argument("--wire", type=float, default=60.0)
+    parser.add_argument("--wire", type=float, default=WIRE)
     parser.add_argument("--margin", type=float, default=MARGIN)
+    parser.add_argument("--keep", action="store_true",
+                        help="keep the point of every net that has a row in the table")
+    parser.add_argument("--renew", action="append", default=[], metavar="UNIT,DIRECTION,PORT",
+                        help="derive this row again although the table has it")
     args = parser.parse_args()
+    renew = {tuple(key.split(",")) for key in args.renew}
+    if renew and not args.keep:
+        parser.error("--renew needs --keep")
 
     try:
         units, pins, top_ports, reg_out, in_reg, in_out = read_graph(args.graph)
         nets, port_net = build_nets(pins, top_ports)
         budget = Budget(nets, port_net, reg_out, in_reg, in_out, args.wire, args.margin)
-    except (GraphError, KeyError, ValueError) as error:
+
+        # Pin the top's inputs to its 30% budget, and hold its outputs to it
+        for net in nets.values():
+            if net.top_input:
+                net.fixed = TOP_INPUT
+
+        committed = read_table(args.table) if args.keep else {}
+        kept = set()
+        if args.keep:
+            kept = keep_points(committed, renew, units, nets, port_net, args.wire)
+            print(f"budget: kept the points of {len(kept)} nets from {args.table}")
+    except (GraphError, KeyError, ValueError, OSError) as error:
         print(f"budget: FAIL, {error}")
         return 1
-
-    # Pin the top's inputs to its 30% budget, and hold its outputs to it
-    for net in nets.values():
-        if net.top_input:
-            net.fixed = TOP_INPUT
 
     # Report every net whose flat slack cannot cover its wire allowances and margins
     early, late, free_early, free_late = budget.window()
@@ -309,13 +367,20 @@ def main():
     # Allow for the table's rounding of both ends of a segment to 0.1 ps
     thin = [(margin, text) for margin, text in margins if margin < args.margin - ROUNDING]
 
-    write_table(args, units, nets, port_net, reg_out, in_reg, in_out)
+    rows = write_table(args, units, nets, port_net, reg_out, in_reg, in_out)
     print(f"budget: wrote {args.table}")
 
+    # List the rows that differ from the kept table
+    if args.keep:
+        for key in sorted(set(rows) | set(committed)):
+            old_text, new_text = (row_text(table.get(key)) for table in (committed, rows))
+            if old_text != new_text:
+                print(f"budget: row {','.join(key)} changed from {old_text} to {new_text}")
+
     for slack, name in sorted(short):
+        cure = "at its kept point" if name in kept else "which needs an RTL change"
         print(f"budget: FAIL, net {name} has {slack:+.1f} ps of flat slack after its "
-              f"{args.wire:g} ps wire allowances and {args.margin:g} ps segment margins, "
-              "which needs an RTL change")
+              f"{args.wire:g} ps wire allowances and {args.margin:g} ps segment margins, {cure}")
     for margin, text in thin:
         print(f"budget: FAIL, segment {text} has {margin:+.1f} ps over its synthesized delay, "
               f"less than the {args.margin:g} ps margin")
@@ -323,6 +388,13 @@ def main():
         return 1
     print("budget: every unit-to-unit net covers its wire allowances and segment margins")
     return 0
+
+
+def row_text(row):
+    if row is None:
+        return "none"
+    delay, no_path = row
+    return f"{delay:.1f} (no path)" if no_path else f"{delay:.1f}"
 
 
 def write_table(args, units, nets, port_net, reg_out, in_reg, in_out):
@@ -333,10 +405,24 @@ def write_table(args, units, nets, port_net, reg_out, in_reg, in_out):
         has_path.add((instance, source))
         has_path.add((instance, target))
     default = TOP_SHARE * PERIOD
+    options = []
+    if args.keep:
+        options.append("--keep")
+    for key in args.renew:
+        options += ["--renew", key]
+    if args.wire != WIRE:
+        options += ["--wire", f"{args.wire:g}"]
+    if args.margin != MARGIN:
+        options += ["--margin", f"{args.margin:g}"]
+    command = "make budget"
+    if options:
+        command += " BUDGET_OPTIONS=" + shlex.quote(" ".join(options))
 
+    rows = {}
     lines = [
         "# Generated by scripts/budget.py (make budget) from the synthesized timing",
         "# of tlr_top with its units kept. Do not edit.",
+        f"# Written by {command}",
         f"# Wire allowance {args.wire:g} ps per unit-to-unit net, margin {args.margin:g} ps",
         f"# per unit segment, {default:g} ps on a port with no path in its unit.",
     ]
@@ -358,12 +444,14 @@ def write_table(args, units, nets, port_net, reg_out, in_reg, in_out):
                 delay = net.fixed + net.wire(args.wire)
                 note = ""
             lines.append(f"set unit_budget({module},{direction},{port}) {delay:.1f}{note}")
+            rows[(module, direction, port)] = (delay, bool(note))
 
     # Replace the table in one step, because a layout may be reading it
     partial = args.table + ".partial"
     with open(partial, "w") as table:
         table.write("\n".join(lines) + "\n")
     os.replace(partial, args.table)
+    return rows
 
 
 if __name__ == "__main__":

@@ -38,5 +38,7 @@ fi
 grep '^budget_graph:' "$build/graph.log"
 [ -s "$build/graph.txt" ] || { echo "budget: FAIL, no timing graph"; exit 1; }
 
-# Solve the budgets and write the table
-python3 "$root/scripts/budget.py" "$build/graph.txt" "$table"
+# Solve the budgets and write the table, with the options of BUDGET_OPTIONS
+read -r -a options <<< "${BUDGET_OPTIONS:-}"
+echo "budget: solving with options: ${options[*]:-none}"
+python3 "$root/scripts/budget.py" "${options[@]}" "$build/graph.txt" "$table"
