@@ -216,10 +216,9 @@ Closure findings
 
 The random soak, the coverage closure tests, the proofs and a probe of the
 testbench's PHY model found faults in the RTL after the block was complete.
-None loses, duplicates or reorders a flit. C3 hangs the link. C6 is not
-repaired. The response
-stages of the P7 proof found no hang that a reset trace reaches (see the
-proofs document).
+None loses, duplicates or reorders a flit. C3 hangs the link. The response
+stages of the P7 proof found no hang that a reset trace reaches (see the proofs
+document).
 
 .. list-table::
    :header-rows: 1
@@ -294,10 +293,12 @@ proofs document).
        the first cycle of the reset, although the specification holds it low
        while ``rst_n`` is low. A PHY could answer that cycle.
      - low
-     - Not repaired. Gating the request with ``rst_n`` in ``tlr_lrsm``, like
-       the other outputs of the reset rule, passes the test, but the path
-       from ``rst_n`` to the port then misses WC setup by 48.1 ps in the unit
-       layout, because the committed budget of that port assumes a flop
-       output. The repair needs a new budget table and new unit layouts.
-     - ``rst_during_retrain`` (seed 310), listed as a known issue, which fails
-       in the first reset cycle of end A
+     - ``tlr_lrsm`` gates the port with ``rst_n``, like the other outputs of
+       the reset rule, and gives ``tlr_init`` and ``tlr_csr`` the flop itself
+       on a port of its own (``retrain_req``). Both units are in reset in the
+       same cycle. Gated on their net as well, the request missed WC setup by
+       48.1 ps in the unit layout, because the net's budget point is only
+       about 22 ps after ``rst_n`` arrives. Only the port budgets of the two
+       outputs changed.
+     - ``rst_during_retrain`` (seed 310), which fails in the first reset cycle
+       of end A before the repair, and ``make pnr UNITS=tlr_lrsm``

@@ -238,6 +238,32 @@ or a path between units, and commit the table with it. It runs outside CI,
 takes ``BUILD_DIR`` and ``NUM_CORES`` as ``make pnr`` does, and took about 8
 minutes with two threads.
 
+Because the synthesis of the whole top varies by up to about 100 ps from run
+to run, a fresh table moves the budgets of every unit, and every unit must
+then be laid out again. After an RTL change that adds or reconnects a few
+ports, you can keep the committed points instead and derive only the rows of
+the new ports. ``BUDGET_OPTIONS`` passes options to ``scripts/budget.py``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``--keep``
+     - Reads the committed table first and fixes the point of every net that
+       has a row on it. An output row of B ps gives the point 1,875 ps less
+       B, and an input row gives B less the wire allowance. A row with no path
+       fixes nothing.
+   * - ``--renew UNIT,DIRECTION,PORT``
+     - Derives the named row again although its port is still present, for a
+       port that now drives another net. It can be given more than once.
+
+With ``--keep`` the script fails when the committed rows of one net give
+different points, and the segment check fails a kept point that leaves a
+segment of the new synthesis with less than its margin. It prints every row
+that differs from the table it replaces, and the header of the table records
+the command that wrote it.
+
 The margin is there because layout adds delay that the synthesized netlist
 does not contain. The flow places a buffer on every port of a unit, and each
 costs about 20 to 35 ps at the slow corner, so a port-to-port segment carries
@@ -267,6 +293,33 @@ segment delays of that synthesis were checked against the committed table by
 hand, with the functions of ``scripts/budget.py``. Every segment still has at
 least 67.7 ps over its synthesized delay, more than the 50 ps margin, and the
 table's points did not move, so its paths still add up to at most one period.
+
+The committed table was then written by ``make budget
+BUDGET_OPTIONS='--keep --renew tlr_lrsm,output,phy_retrain_req'`` on the RTL
+in which ``tlr_lrsm`` gates ``phy_retrain_req`` with ``rst_n`` at the top's
+port and drives ``tlr_init`` and ``tlr_csr`` from the request's flop on a port
+of its own (``retrain_req``). It kept the points of 98 of the 100 nets, all
+but the renewed ``phy_retrain_req`` and ``s_apb_pprot``, which has no path.
+Two rows changed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Before (ps)
+     - After (ps)
+   * - ``tlr_lrsm,output,phy_retrain_req``
+     - 1,290.2
+     - 562.5
+   * - ``tlr_lrsm,output,retrain_req``
+     - none
+     - 1,290.2
+
+The first is the budget of a port to the top's own ports, and the second is
+the point that the unchanged input rows of ``tlr_init`` and ``tlr_csr`` give.
+Every segment of that synthesis has at least 67.7 ps over its synthesized
+delay (``tlr_rrsm`` from ``rx_retry_req`` to ``rrsm_ack_req``). No other
+unit's rows changed, so only ``tlr_lrsm`` was laid out again.
 
 The wire allowance of 60 ps comes from an estimate. The synthesized top is
 about 16,400 um\ :sup:`2` with its macros, so its core is about 200 um across
@@ -308,9 +361,10 @@ the flow's buffers and without fillers. Area includes the macros, and
 utilization is taken over the core. Slacks are in picoseconds, from the routed
 layout with its extracted parasitics. The run time adds up the flow's steps
 and the peak memory is that of the largest step, on a shared 8-core machine.
-Every unit was laid out on the RTL of this state and on the committed
-``syn/unit_budget.tcl``, with the 15 ps hold margin, and every row was timed
-by the corner script of this state, which records the constraints it applied.
+Every unit was laid out on the RTL of this state and on a port budget table
+with the same rows for it as the committed ``syn/unit_budget.tcl``, with the
+15 ps hold margin, and every row was timed by the corner script of this state,
+which records the constraints it applied.
 ``tlr_rbuf`` was laid out again with five threads after the replay FIFO's
 indices learned to wrap at its depth, beside proofs and simulations at a load
 average of about 14, by ``make pnr UNITS=tlr_rbuf``, whose table lists only
@@ -321,7 +375,13 @@ until that of ``tlr_rbuf`` had finished, because the two together need more
 memory than the machine has, and was then run again from global routing with
 seven threads. Its run time counts only the second attempt. ``tlr_init`` was
 laid out again, with two threads, after its retrain repair. The other three
-small units ran one at a time with one thread.
+small units ran one at a time with one thread. ``tlr_lrsm`` was laid out again
+with one thread by ``make pnr UNITS=tlr_lrsm`` after the retrain request was
+gated at the top's port, on the table written with ``--keep``, beside the flat
+top's global routing. The other six units were timed against the table before
+it, whose rows for them are the same. Their summaries record that table's
+CRC, so ``make pnr`` reports them as timed against other constraints until it
+is run again over their build folders, which times them without a new layout.
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -392,16 +452,16 @@ small units ran one at a time with one thread.
      - 2.4
      - Per port
    * - ``tlr_lrsm``
-     - 351
-     - 39
-     - 49%
-     - +32.8
-     - +31.6
-     - +133.6
-     - +26.5
+     - 362
+     - 41
+     - 50%
+     - +30.0
+     - +27.6
+     - +132.2
+     - +25.5
      - 0
      - 0
-     - 11
+     - 4
      - 0.9
      - Per port
    * - ``tlr_rrsm``
