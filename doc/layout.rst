@@ -495,14 +495,13 @@ Flat top
 ~~~~~~~~
 
 The flat ``tlr_top`` was taken to global routing by ``make pnr-top`` with two
-threads, in 49 minutes with a peak of 2.1 GB, on the RTL of this state before
-``tlr_init`` learned to leave the retrain state when the request has fallen
-(one term of its state logic). It was not run again after that change. It has 71,906
-standard cells and the four macros, 16,840 um\ :sup:`2` and 41% utilization.
-Of its 71,910 instances, 63,332 carry a unit in their name, the four macros
-among them and the buffers that the flow put on a unit's own nets. The other
-8,578 are tap cells, the clock tree and the buffers on top-level nets. The
-figures below are timing from the global routes, not from a routed layout.
+threads, in 48 minutes with a peak of 2.2 GB, on the RTL of this state. It has
+74,202 standard cells and the four macros, 16,966 um\ :sup:`2` and 42%
+utilization. Of its 74,206 instances, 65,109 carry a unit in their name, the
+four macros among them and the buffers that the flow put on a unit's own nets.
+The other 9,097 are tap cells, the clock tree and the buffers on top-level
+nets. The figures below are timing from the global routes, not from a routed
+layout.
 
 .. list-table:: Flat top from global routes
    :header-rows: 1
@@ -511,36 +510,40 @@ figures below are timing from the global routes, not from a routed layout.
      - Setup WS (ps)
      - Hold WS (ps)
    * - WC
-     - +103.8
-     - +21.0
+     - +91.6
+     - +42.8
    * - BC
-     - +454.6
-     - +18.7
+     - +419.2
+     - +19.8
 
 No path has negative slack, so the total negative slack is zero at both
 corners. The worst setup path runs from the ``rst_n`` input port, with the 30%
 budget of a top port, through ``tlr_rx`` and ``tlr_rrsm`` into the
-``head_data`` register of ``tlr_tx``, and its two crossings take 1.4 ps and
-3.6 ps. The 100 worst setup paths between units at each corner all start at
-``rst_n``. The worst setup path that a register launches has +272.3 ps at WC,
-from the ``wr_ptr`` register of ``tlr_rbuf`` through ``tlr_rrsm`` into the
-same ``head_data`` register, with crossings of 8.7 ps and 3.6 ps, and
-+1,017.4 ps at BC. The worst hold path between units has +92.2 ps at WC and
-+27.2 ps at BC, the latter from ``head_data_reg[256]`` of ``tlr_tx`` into the
-SRAM write data of ``tlr_rbuf``, with a crossing of 13.3 ps.
+``head_data`` register of ``tlr_tx``, and its two crossings take 1.7 ps and
+1.2 ps. The 100 worst setup paths between units at each corner all start at
+``rst_n``. The worst setup path that a register launches has +336.6 ps at WC,
+from the ``ack_ptr`` register of ``tlr_rbuf`` through ``tlr_rrsm`` into the
+same ``head_data`` register, with crossings of 8.2 ps and 1.2 ps, and
++1,049.2 ps at BC. The worst hold path between units has +98.2 ps at WC and
++19.8 ps at BC, the latter from ``head_data_reg[484]`` of ``tlr_tx`` into the
+SRAM write data of ``tlr_rbuf``, with a crossing of 65.1 ps. The retrain
+request from the flop of ``tlr_lrsm`` reaches ``tlr_init`` in at most 3.8 ps
+and ``tlr_csr`` in 11.7 ps, and every path through it has at least +972.9 ps
+of setup slack.
 
 The RTL top has 1,227 bits that a unit output drives into another unit, and
-the layout has 1,219 nets between units with 2,925 unit input pins on them.
+the layout has 1,219 nets between units with 2,893 unit input pins on them.
 The counts differ because the flow removes the buffers that synthesis left on
 some of these nets, after which one gate drives two bits that carry the same
 value. Two crossings lie on no timed path, because a tie cell of ``tlr_init``
 holds their gate in ``tlr_csr`` constant.
 
-1,047 crossings on 506 nets take more than the 60 ps wire allowance. The
-longest takes 295.8 ps, from ``head_data_reg[436]`` of ``tlr_tx`` into the
-check-bit encoder of ``tlr_rbuf``. No path through any of them is close to
+1,040 crossings on 496 nets take more than the 60 ps wire allowance. The
+longest takes 421.8 ps, from ``head_data_reg[382]`` of ``tlr_tx`` into the
+SRAM write data of ``tlr_rbuf``. No path through any of them is close to
 failing, because the worst setup slack through a crossing over the allowance
-is +277.5 ps.
+is +280.9 ps. A net that feeds several units is counted once for each pair
+below.
 
 .. list-table:: Crossings over the 60 ps allowance
    :header-rows: 1
@@ -553,93 +556,74 @@ is +277.5 ps.
      - Worst setup slack (ps)
    * - ``u_tx``
      - ``u_rbuf``
-     - 915
-     - 485
-     - 295.8
-     - +277.5
+     - 901
+     - 473
+     - 421.8
+     - +280.9
    * - ``u_rbuf``
      - ``u_rrsm``
-     - 47
-     - 12
-     - 120.9
-     - +280.3
+     - 59
+     - 15
+     - 118.0
+     - +352.3
    * - ``u_rbuf``
      - ``u_csr``
-     - 37
-     - 14
-     - 115.7
-     - +857.2
+     - 32
+     - 13
+     - 128.1
+     - +886.3
    * - ``u_rx``
      - ``u_tx``
-     - 11
-     - 3
-     - 107.1
-     - +1,335.6
-   * - ``u_rrsm``
-     - ``u_rbuf``
-     - 11
-     - 1
-     - 104.7
-     - +372.9
-   * - ``u_csr``
-     - ``u_init``
-     - 8
-     - 1
-     - 91.5
-     - +1,231.9
+     - 21
+     - 6
+     - 111.8
+     - +1,332.9
    * - ``u_init``
      - ``u_tx``
-     - 7
+     - 8
      - 1
-     - 111.5
-     - +724.9
-   * - ``u_rx``
-     - ``u_csr``
-     - 3
-     - 3
-     - 105.6
-     - +1,339.6
+     - 118.2
+     - +762.3
    * - ``u_rx``
      - ``u_lrsm``
-     - 3
-     - 3
-     - 103.3
-     - +1,342.1
-   * - ``u_csr``
+     - 8
+     - 4
+     - 107.0
+     - +1,366.1
+   * - ``u_rrsm``
      - ``u_rbuf``
+     - 5
+     - 1
+     - 116.4
+     - +473.5
+   * - ``u_init``
+     - ``u_rx``
      - 2
      - 1
-     - 86.6
-     - +1,375.9
+     - 119.2
+     - +853.4
    * - ``u_rbuf``
      - ``u_tx``
-     - 1
-     - 1
-     - 122.3
-     - +1,497.3
-   * - ``u_csr``
-     - ``u_lrsm``
-     - 1
-     - 1
-     - 85.6
-     - +1,413.1
-   * - ``u_csr``
-     - ``u_rrsm``
-     - 1
-     - 1
-     - 86.3
-     - +1,466.0
+     - 2
+     - 2
+     - 112.4
+     - +1,506.3
+   * - ``u_rx``
+     - ``u_csr``
+     - 2
+     - 2
+     - 107.0
+     - +1,322.0
 
 Most of them are the write data from ``tlr_tx`` into ``tlr_rbuf``. Every data
 bit goes to the SRAM input and to several gates of the check-bit encoders, and
 the flow drives that fan-out through buffers on the top-level net, which it
-places for load and slew during placement (three in a chain on the longest
-crossing). The other long crossings are control nets with many loads, such as
-``ack_ptr[3]`` from ``tlr_rbuf``, which drives ten loads and a buffer for 21
-more. The 60 ps allowance therefore holds for a net with a few loads, but not
-for a net whose fan-out the flow buffers at the top level. The unit sign-off
-stays sound on this layout only because every path through such a net has at
-least 277.5 ps of setup slack in the flat top. A budget that counted the fan-out
+places for load and slew during placement. The other long crossings are
+control nets with many loads, such as ``ack_ptr`` from ``tlr_rbuf``. The 60 ps
+allowance therefore holds for a net with a few loads, but not for a net whose
+fan-out the flow buffers at the top level. The unit sign-off stays sound on
+this layout only because every path through such a net has at least 280.9 ps
+of setup slack in the flat top. A budget that counted the fan-out
 buffers of a net, or an allowance derived from these figures, has not been
 tried.
 
