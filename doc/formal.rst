@@ -752,7 +752,12 @@ joined (see Results):
 Alone on the machine, with ``sby -f``, the stages took 215 s and 309 s.
 With the three additions, by hand beside up to three other proofs,
 ``mark_control`` passed in 125 s, ``response_stage1`` in 424 s and
-``response_stage2`` in 496 s. ``.ci/run`` was not run on this state.
+``response_stage2`` in 496 s. After the gate of ``phy_retrain_req`` at the
+top port joined, ``make formal FORMAL_JOBS=4`` passed all 26 tasks in 407 s
+on an otherwise quiet machine, with ``mark_control`` in 81 s,
+``response_stage1`` in 175 s and ``response_stage2`` in 243 s, and
+``response_open_active32`` still fails at step 33 (105 s). ``.ci/run`` was
+not run on this state.
 
 ``mark_control``, the two stages and the three reach tasks run in CI.
 ``response_bmc``
