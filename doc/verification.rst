@@ -948,9 +948,9 @@ cycles. Once the link is back it does the same to B. After each reset the test
 acts as software and link resets the fatal peer. The test fails unless all of
 these hold:
 
-- ``s_tx_ready``, ``m_phy_tx_valid``, ``m_rx_valid``, ``phy_retrain_req``,
-  ``s_apb_pready`` and ``irq`` are low in each of the four reset cycles, the
-  first included;
+- the reset check finds ``s_tx_ready``, ``m_phy_tx_valid``, ``m_rx_valid``,
+  ``phy_retrain_req``, ``s_apb_pready`` and ``irq`` low in each of the four
+  reset cycles, the first included;
 - an APB write to ``INT_MASK`` completes in the first cycle after the reset and
   takes effect, and ``CNT_RETRAIN`` then reads 0;
 - the peer declares fatal with cause 5 and pointers that the models accept,
@@ -961,13 +961,19 @@ these hold:
 - the reset end counts no fatal error and no retrain after its reset, and the
   peer counts one fatal error.
 
-The RTL fails this test, so it is listed in ``dv/tests/known_issues.list``
-and does not fail ``make test``. All eleven seeds 310 to 320, run by hand,
-fail in the first reset cycle of A (cycle 1992 in seed 310) with ``end A reset
-cycle 1: phy_retrain_req high with rst_n low``, because the request's register
-holds its value until the first clock edge of the reset. The reset check that
-runs in every test reports the same cycle. The reference model checks the
-reset rule only from the second reset cycle, so it does not see this. On a
+The reset check runs at every falling clock edge of every test. Once an end
+has been reset, it checks each cycle with that end's ``rst_n`` low, the first
+cycle of a reset included, and names the reset cycle and every output that is
+high. The test has no output check of its own.
+
+The RTL of Release 1.1 fails this test, so it is listed in
+``dv/tests/known_issues.list`` and does not fail ``make test``. All eleven
+seeds 310 to 320, run by hand, fail in the first reset cycle of A (cycle 1992
+in seed 310), because the request's register holds its value until the first
+clock edge of the reset. With the reset check naming the outputs, seed 310
+fails there with ``end A reset cycle 1: phy_retrain_req high with rst_n low``.
+The reference model checks the reset rule only from the second reset cycle, so
+it does not see this. On a
 copy of the RTL whose ``phy_retrain_req`` is gated with ``rst_n`` in
 ``tlr_lrsm``, all eleven seeds pass. That repair is not in the RTL, because its
 unit layout misses the committed port budgets (see the README's known issues).

@@ -2,19 +2,37 @@
 
 bit reset_seen_a = 1'b0;
 bit reset_seen_b = 1'b0;
+int reset_cycle[2] = '{0, 0};
 
-// Check that no port takes or gives a transfer while its end is in reset
+// Name the outputs that the reset rule holds low and that are high at an end
+function automatic string reset_outputs_high(int e);
+  string names;
+  names = "";
+  if (e ? u_b.s_tx_ready : u_a.s_tx_ready) names = {names, " s_tx_ready"};
+  if (e ? u_b.m_phy_tx_valid : u_a.m_phy_tx_valid) names = {names, " m_phy_tx_valid"};
+  if (e ? u_b.m_rx_valid : u_a.m_rx_valid) names = {names, " m_rx_valid"};
+  if (e ? u_b.phy_retrain_req : u_a.phy_retrain_req) names = {names, " phy_retrain_req"};
+  if (e ? u_b.s_apb_pready : u_a.s_apb_pready) names = {names, " s_apb_pready"};
+  if (e ? u_b.irq : u_a.irq) names = {names, " irq"};
+  return names;
+endfunction
+
+// Check the reset rule in every reset cycle, the first included
+// The check starts in the second cycle of the first reset, because the outputs are random
+// until that reset has reached their registers.
 always @(negedge clk) begin
-  if (reset_seen_a && !rst_n_a)
-    expect_that(
-        !(u_a.s_tx_ready || u_a.s_apb_pready || u_a.m_phy_tx_valid || u_a.m_rx_valid ||
-                  u_a.phy_retrain_req || u_a.irq),
-        "end A has a handshake output high in reset");
-  if (reset_seen_b && !rst_n_b)
-    expect_that(
-        !(u_b.s_tx_ready || u_b.s_apb_pready || u_b.m_phy_tx_valid || u_b.m_rx_valid ||
-                  u_b.phy_retrain_req || u_b.irq),
-        "end B has a handshake output high in reset");
+  string high;
+  for (int e = 0; e < 2; e++) begin
+    if (e ? rst_n_b : rst_n_a) begin
+      reset_cycle[e] = 0;
+    end else begin
+      reset_cycle[e]++;
+      high = reset_outputs_high(e);
+      if (e ? reset_seen_b : reset_seen_a)
+        expect_that(high == "", $sformatf("end %s reset cycle %0d:%s high with rst_n low",
+                                          end_name(e), reset_cycle[e], high));
+    end
+  end
 end
 
 always @(posedge clk) begin
@@ -302,35 +320,6 @@ task automatic test_reset_one_end_holdoff();
            cycle, u_sb_ab.delivered, u_sb_ba.delivered, u_sb_ab.lost, u_sb_ba.lost);
 endtask
 
-// Name the outputs of the reset rule that are high at an end
-function automatic string reset_outputs_high(int e);
-  string names;
-  names = "";
-  if (e ? u_b.s_tx_ready : u_a.s_tx_ready) names = {names, " s_tx_ready"};
-  if (e ? u_b.m_phy_tx_valid : u_a.m_phy_tx_valid) names = {names, " m_phy_tx_valid"};
-  if (e ? u_b.m_rx_valid : u_a.m_rx_valid) names = {names, " m_rx_valid"};
-  if (e ? u_b.phy_retrain_req : u_a.phy_retrain_req) names = {names, " phy_retrain_req"};
-  if (e ? u_b.s_apb_pready : u_a.s_apb_pready) names = {names, " s_apb_pready"};
-  if (e ? u_b.irq : u_a.irq) names = {names, " irq"};
-  return names;
-endfunction
-
-// Check the outputs of the reset rule in every cycle of the end's next reset, the first included
-int reset_cycles_checked = 0;
-
-task automatic watch_reset_outputs(input int e);
-  string high;
-  reset_cycles_checked = 0;
-  while (e ? rst_n_b : rst_n_a) @(negedge clk);
-  while (!(e ? rst_n_b : rst_n_a)) begin
-    reset_cycles_checked++;
-    high = reset_outputs_high(e);
-    expect_that(high == "", $sformatf("end %s reset cycle %0d:%s high with rst_n low", end_name(e),
-                                      reset_cycles_checked, high));
-    @(negedge clk);
-  end
-endtask
-
 // Reset one end by rst_n while its retrain request waits for the PHY, in mid-traffic
 task automatic reset_in_retrain(input int e);
   int peer;
@@ -367,7 +356,6 @@ task automatic reset_in_retrain(input int e);
            cycle, end_name(e), first);
   fork
     tb_reset_end(e[0], 4);
-    watch_reset_outputs(e);
   join_none
   if (e) u_apb_b.transfer_at(first, 1'b1, ADDR_INT_MASK, 32'h5, 4'hF, data, slverr);
   else u_apb_a.transfer_at(first, 1'b1, ADDR_INT_MASK, 32'h5, 4'hF, data, slverr);
@@ -376,8 +364,6 @@ task automatic reset_in_retrain(input int e);
   expect_that(
       (e ? rst_n_b : rst_n_a) && (e ? u_apb_b.last_access_cycle : u_apb_a.last_access_cycle) == first,
       "the write did not complete in the first cycle after reset");
-  expect_that(reset_cycles_checked == 4, $sformatf(
-              "outputs checked in %0d reset cycles, expected 4", reset_cycles_checked));
   reg_expect(e, ADDR_INT_MASK, 32'h7, 32'h5, "INT_MASK written in the first cycle after reset");
   reg_expect(e, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "retrain counter cleared by the reset");
 
