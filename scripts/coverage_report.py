@@ -78,119 +78,92 @@ def declared_covers(folder):
 
 
 COVER_ANCHOR = "Cover points are SVA ``cover property`` statements"
-COVER_COLUMNS = ("Cover point", "Checker", "Hits")
+COVER_CELLS = {
+    "Cover point": (r"``(\w+)``", "one ``name``"),
+    "Checker": (r"``(\w+)``", "one ``name``"),
+    "Hits": (r"(\d{1,3}(?:,\d{3})*|-)", "a count or -"),
+}
+UNDERLINE = re.compile(r"([=\-~^\"'`#*+])\1{2,}")
 
 
 class TableError(Exception):
-    """A cover table that cannot be read, with the line it stopped at (from 1)"""
-
-    def __init__(self, number, reason):
-        super().__init__(f"line {number}: {reason}" if number else reason)
+    """A cover table that cannot be read, with the line it stopped at"""
 
 
 def indent_of(text):
     return len(text) - len(text.lstrip(" "))
 
 
-def list_table_rows(lines, start):
-    """Rows of the list-table whose directive is on lines[start], as lists of [line, cell text]
+def read_cover_table(path):
+    """Cover points of the test plan's table, as {(checker, label): (line, recorded hits)}"""
+    lines = pathlib.Path(path).read_text().expandtabs(8).split("\n") + [""]
+    anchors = [number for number, text in enumerate(lines) if COVER_ANCHOR in text]
+    if len(anchors) != 1:
+        raise TableError(f"found {len(anchors)} lines with {COVER_ANCHOR!r}, not one")
 
-    The first row is the header. A cell's continuation lines are joined to its text with single
-    spaces. Raises TableError on a table with other than one header row, and on any line that is
-    not an option, a row, a cell or a cell continuation of a two-level bullet list.
-    """
+    # Find the list-table of the anchor's section
+    start = anchors[0]
+    while not re.match(r" *\.\. list-table::", lines[start]):
+        start += 1
+        if start == len(lines) or UNDERLINE.fullmatch(lines[start].strip()):
+            raise TableError(f"line {anchors[0] + 1}: no list-table follows in the same section")
     directive = indent_of(lines[start])
-    index = start + 1
-    header_rows = 0
-    while index < len(lines) and lines[index].strip().startswith(":"):
-        if indent_of(lines[index]) <= directive:
-            break
-        option = re.fullmatch(r":([\w-]+):(.*)", lines[index].strip())
-        if not option:
-            raise TableError(index + 1, f"unreadable option {lines[index].strip()!r}")
-        if option.group(1) == "header-rows":
-            if not option.group(2).strip().isdigit():
-                raise TableError(index + 1, f"header-rows is not a number: {option.group(2)!r}")
-            header_rows = int(option.group(2))
-        index += 1
-    if index < len(lines) and lines[index].strip():
-        raise TableError(index + 1, "no blank line after the list-table options")
 
+    # Read the options up to the blank line
+    number = start + 1
+    while lines[number].strip() and indent_of(lines[number]) > directive:
+        if not re.fullmatch(r" *:[\w-]+:( .*)?", lines[number]):
+            raise TableError(f"line {number + 1}: not an option: {lines[number].strip()!r}")
+        number += 1
+    if lines[number].strip() or ":header-rows: 1" not in map(str.strip, lines[start + 1:number]):
+        raise TableError(f"line {start + 1}: expected :header-rows: 1 and a blank line after "
+                         f"the options")
+
+    # Split the two-level bullet list into rows of [line, text] cells
     rows = []
     bullet = None
-    cell = None
-    while index < len(lines):
-        text = lines[index]
-        number = index + 1
-        index += 1
-        if not text.strip():
+    for number in range(number, len(lines)):
+        text = lines[number].rstrip()
+        if not text:
             continue
         column = indent_of(text)
         if column <= directive:
             break
-        if bullet is None:
-            bullet = column
+        bullet = bullet or column
         if column == bullet and re.match(r"\* -( |$)", text[column:]):
-            cell = [number, text[column + 3:].strip()]
-            rows.append([cell])
+            rows.append([[number + 1, text[column + 3:].strip()]])
         elif column == bullet + 2 and re.match(r"-( |$)", text[column:]) and rows:
-            cell = [number, text[column + 1:].strip()]
-            rows[-1].append(cell)
-        elif column >= bullet + 4 and cell is not None:
-            cell[1] = (cell[1] + " " + text.strip()).strip()
+            rows[-1].append([number + 1, text[column + 1:].strip()])
+        elif column >= bullet + 4 and rows:
+            rows[-1][-1][1] = f"{rows[-1][-1][1]} {text.strip()}".strip()
         else:
-            raise TableError(number, f"not a row, cell or cell continuation: {text.strip()!r}")
+            raise TableError(f"line {number + 1}: not a row, cell or cell continuation: "
+                             f"{text.strip()!r}")
     if not rows:
-        raise TableError(start + 1, "the list-table has no rows")
-    if header_rows != 1:
-        raise TableError(start + 1, f"expected one header row, found {header_rows}")
-    return rows
+        raise TableError(f"line {start + 1}: the list-table has no rows")
 
-
-def read_cover_table(path):
-    """Cover points of the test plan's table, as {(checker, label): (line, recorded hits)}"""
-    lines = pathlib.Path(path).read_text().expandtabs(8).split("\n")
-    anchors = [number for number, text in enumerate(lines) if COVER_ANCHOR in text]
-    if len(anchors) != 1:
-        raise TableError(None, f"found {len(anchors)} lines with {COVER_ANCHOR!r}, not one")
-    start = None
-    for number in range(anchors[0], len(lines)):
-        if re.match(r"\s*\.\. list-table::", lines[number]):
-            start = number
-            break
-        # A section underline ends the search
-        if number > anchors[0] and re.fullmatch(r"([=\-~^\"'`#*+])\1{2,}", lines[number].strip()):
-            break
-    if start is None:
-        raise TableError(anchors[0] + 1, "no list-table follows in the same section")
-
-    rows = list_table_rows(lines, start)
+    # Check the cells of every row against the header
     header = [text for _, text in rows[0]]
-    missing = [name for name in COVER_COLUMNS if name not in header]
+    missing = [name for name in COVER_CELLS if name not in header]
     if missing:
-        raise TableError(rows[0][0][0], f"header row lacks column(s) {', '.join(missing)}")
-    where = {name: header.index(name) for name in COVER_COLUMNS}
+        raise TableError(f"line {rows[0][0][0]}: header row lacks column(s) {', '.join(missing)}")
     table = {}
     for row in rows[1:]:
-        number = row[0][0]
         if len(row) != len(header):
-            raise TableError(number, f"row has {len(row)} cells, the header {len(header)}")
-        point = re.fullmatch(r"``(\w+)``", row[where["Cover point"]][1])
-        checker = re.fullmatch(r"``(\w+)``", row[where["Checker"]][1])
-        hits = row[where["Hits"]][1]
-        if not point:
-            raise TableError(number, f"cover point cell is not one ``name``: "
-                             f"{row[where['Cover point']][1]!r}")
-        if not checker:
-            raise TableError(number, f"checker cell is not one ``name``: "
-                             f"{row[where['Checker']][1]!r}")
-        if not re.fullmatch(r"\d{1,3}(,\d{3})*|-", hits):
-            raise TableError(row[where["Hits"]][0], f"hits cell is not a count or -: {hits!r}")
-        key = (checker.group(1), point.group(1))
-        if key in table:
-            raise TableError(number, f"{point.group(1)} of {checker.group(1)} listed twice "
-                             f"(first on line {table[key][0]})")
-        table[key] = (number, hits)
+            raise TableError(f"line {row[0][0]}: row has {len(row)} cells, the header "
+                             f"{len(header)}")
+        values = []
+        for name, (pattern, form) in COVER_CELLS.items():
+            line, text = row[header.index(name)]
+            match = re.fullmatch(pattern, text)
+            if not match:
+                raise TableError(f"line {line}: {name.lower()} cell is not {form}: {text!r}")
+            values.append(match[1])
+        point, checker, hits = values
+        if (checker, point) in table:
+            raise TableError(f"line {row[0][0]}: {point} of {checker} listed twice (first on "
+                             f"line {table[(checker, point)][0]})")
+        table[(checker, point)] = (row[0][0], hits)
     return table
 
 
