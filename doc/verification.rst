@@ -966,17 +966,22 @@ has been reset, it checks each cycle with that end's ``rst_n`` low, the first
 cycle of a reset included, and names the reset cycle and every output that is
 high. The test has no output check of its own.
 
-The RTL of Release 1.1 fails this test, so it is listed in
-``dv/tests/known_issues.list`` and does not fail ``make test``. All eleven
-seeds 310 to 320, run by hand, fail in the first reset cycle of A (cycle 1992
-in seed 310), because the request's register holds its value until the first
-clock edge of the reset. With the reset check naming the outputs, seed 310
-fails there with ``end A reset cycle 1: phy_retrain_req high with rst_n low``.
-The reference model checks the reset rule only from the second reset cycle, so
-it does not see this. On a
-copy of the RTL whose ``phy_retrain_req`` is gated with ``rst_n`` in
-``tlr_lrsm``, all eleven seeds pass. That repair is not in the RTL, because its
-unit layout misses the committed port budgets (see the README's known issues).
+The RTL of Release 1.1 failed this test. All eleven seeds 310 to 320, run by
+hand, failed in the first reset cycle of A (cycle 1992 in seed 310), because
+the request's register holds its value until the first clock edge of the
+reset. The reference model checks the reset rule only from the second reset
+cycle, so it does not see this. Gating the request's whole net with ``rst_n``
+passed all eleven seeds but missed the committed port budgets in the unit
+layout.
+
+``tlr_lrsm`` now gates only the top's ``phy_retrain_req`` with ``rst_n``, and
+``tlr_init`` and ``tlr_csr`` take the register itself (row C6 of the design
+review). Seed 310 passes on this RTL in 12,973 cycles, with both ends reset in
+retrain (``bash scripts/run_tests.sh rst_during_retrain`` and ``make test``),
+and the test is no longer a known issue. On a copy of the repository with the
+gate taken out again, a deliberate test bug (see `Deliberate test bugs`_),
+seed 310 fails in cycle 1992 with ``end A reset cycle 1: phy_retrain_req high
+with rst_n low``, the message of the reset check.
 
 Formal properties
 -----------------
@@ -1789,6 +1794,10 @@ Results
 The figures below were measured by ``make coverage`` in one run of ``.ci/run``
 on this repository: 134 top-level test runs and six runs of the replay buffer
 bench, with the one exclusion above.
+After ``phy_retrain_req`` was gated at the top port, ``make test coverage``
+with three test jobs ran all 135 top-level tests, and every one passed (1,101 s
+in all). It gave the same line and branch figures, and all 89 cover points were
+hit.
 
 .. list-table::
    :header-rows: 1
@@ -2189,6 +2198,31 @@ step 33 and a wrap needs 16 flits of four beats. A deeper run of ``pair_bmc``
 was therefore not made. A harness that kills M32 must reach the
 wrap with a retry outstanding and fail on a fatal error in a trace that should
 recover, as ``p6_no_fatal`` of the quiet harness does.
+
+Deliberate test bugs
+--------------------
+
+A deliberate test bug is a fault placed by hand in a copy of the repository,
+never in the product, to show that a check catches it. The copy is built by
+``scripts/run_tests.sh`` in the copy, and the tests run there with the seeds
+and plusargs of their lists. The retrain exit on ``phy_retrain_done`` only
+(see `Retrain answered in the request's first cycle`_) and the missing
+timeout reissue (see `Formal properties`_) are given in their sections.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 14 26
+
+   * - Deliberate test bug
+     - Change on the copy
+     - Test and seed
+     - Result
+   * - Retrain request not gated in reset
+     - ``tlr_lrsm`` drives ``phy_retrain_req`` straight from its register
+       again (``assign phy_retrain_req = retrain_req_reg;``)
+     - ``rst_during_retrain`` 310
+     - fails in cycle 1992, the first reset cycle of A: ``end A reset cycle 1:
+       phy_retrain_req high with rst_n low``
 
 Gaps
 ----
