@@ -2223,6 +2223,84 @@ timeout reissue (see `Formal properties`_) are given in their sections.
      - ``rst_during_retrain`` 310
      - fails in cycle 1992, the first reset cycle of A: ``end A reset cycle 1:
        phy_retrain_req high with rst_n low``
+   * - Retry request stamped from a stale expected number
+     - ``tlr_tx`` stamps every retry request, number and acknowledge, from a
+       register that loads the expected number while the link is not active
+       and when a retry request is chosen
+     - ``err_random`` 102
+     - fails in cycle 1808 at B's first request: ``ref_b: retry request for 0,
+       expected receive number 49``
+   * - The same
+     - The same
+     - ``soak`` 1002
+     - fails in cycle 776 at B's first request: ``ref_b: retry request for 0,
+       expected receive number 44``
+   * - The same
+     - The same
+     - ``err_random`` 101
+     - fails in cycle 4291 at B's first request, with ``ref_b: ack 255
+       acknowledges past the last delivered flit 123`` ahead of ``ref_b: retry
+       request for 0, expected receive number 124`` on the same flit
+   * - The same
+     - The same
+     - ``err_random_burst`` 103, ``err_both_directions`` 111 and 112,
+       ``err_corrupt_request`` 121, ``err_repeated_requests`` 125,
+       ``err_request_in_replay`` 126, ``err_spurious_request`` 133,
+       ``err_request_window_held`` 181 and 182, ``soak`` 1003 and 1005
+     - each fails at the first retry request, 110 to 209 flits behind, on the
+       same two checks of the same flit
+   * - Retry request stamped two flit boundaries early
+     - ``tlr_tx`` stamps every retry request, number and acknowledge, from the
+       expected number of two flit boundaries earlier
+     - ``err_corrupt_request`` 121
+     - passes, so the bug survives
+   * - The same
+     - The same
+     - ``err_repeated_requests`` 125, ``err_spurious_request`` 133,
+       ``err_both_directions`` 111
+     - the reference model reports nothing. The peer declares fatal cause 2 on
+       a request one below its ``ack_ptr`` (cycle 1695 in seed 125), which the
+       model allows, and the test fails on its own ``delivery stalled`` check
+   * - The same
+     - The same
+     - ``err_request_in_replay`` 126
+     - the same fatal error in cycle 1595, then the test fails with ``timeout
+       after 1000 cycles waiting for the retry acknowledge``
+   * - The same
+     - The same
+     - ``err_random`` 101
+     - the same fatal error in cycle 4358, then no verdict within 150 s, so
+       undecided
+
+The reference model lets a retry request trail its expected number by the
+deliveries since the previous flit started, plus one, because the
+specification lets a PHY stall hold a request that was stamped at its flit
+boundary (section *Retry*). The first stale-number bug shows that this wider
+check still fails a request that trails by more. At activation the register holds 0,
+so the first request of every run carries 0 with ``ack`` 255, 44 to 209 flits
+behind, and its header is consistent, so no assertion on the header fires. When
+the request is more than ``WINDOW`` flits behind, the model's acknowledge check
+reports the same flit first. A first form of the copy loaded the register only
+when a request was chosen, so the first request carried the register's random
+start value. The same 14 runs failed on the model there too, six of them on
+the retry request check alone with the number 11 to 42 flits behind (``soak``
+1005 at 198 with 209 expected). In the other eight the random number lay ahead
+of the expected one or more than ``WINDOW`` behind it, and the acknowledge
+check and the retry request check both failed on the first request.
+
+The second stale-number bug stamps the request from the expected number of two
+flit boundaries before its own. The model's retry request check passed every
+such request in these runs, because the number stayed within its allowance. In
+five of the six runs a request named the number just below the peer's
+``ack_ptr``, which an earlier flit of the same end had already acknowledged,
+and the peer declared fatal cause 2. The model allows that fatal error, because
+it saw a request outside the window. The tests catch the bug
+only through their own delivery checks, and ``err_corrupt_request`` not at
+all. The model has no check that a retry request names at least the number
+after the last acknowledge that its end sent, which would catch this bug. This
+copy was run with its testbench binary and the plusargs of the lists, not
+through ``scripts/run_tests.sh``, because ``err_random`` does not end within
+minutes on it, and the other eight runs of the first bug were not made on it.
 
 Gaps
 ----
