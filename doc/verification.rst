@@ -2252,25 +2252,30 @@ timeout reissue (see `Formal properties`_) are given in their sections.
    * - Retry request stamped two flit boundaries early
      - ``tlr_tx`` stamps every retry request, number and acknowledge, from the
        expected number of two flit boundaries earlier
+     - ``err_both_directions`` 112, ``err_request_window_held`` 182, ``soak``
+       1003
+     - fail on the model's retry request check, two flits behind (cycle 1094
+       in seed 112: ``ref_a: retry request for 142, expected receive number
+       144``)
+   * - The same
+     - The same
      - ``err_corrupt_request`` 121
      - passes, so the bug survives
    * - The same
      - The same
      - ``err_repeated_requests`` 125, ``err_spurious_request`` 133,
-       ``err_both_directions`` 111
-     - the reference model reports nothing. The peer declares fatal cause 2 on
-       a request one below its ``ack_ptr`` (cycle 1695 in seed 125), which the
-       model allows, and the test fails on its own ``delivery stalled`` check
+       ``err_both_directions`` 111, ``err_request_in_replay`` 126,
+       ``err_request_window_held`` 181
+     - the model reports nothing. The peer declares fatal cause 2 on a request
+       one below its ``ack_ptr`` (cycle 1695 in seed 125), which the model
+       allows, and the test fails on its own checks (``delivery stalled``, a
+       retry acknowledge that never comes, or a retry that does not close)
    * - The same
      - The same
-     - ``err_request_in_replay`` 126
-     - the same fatal error in cycle 1595, then the test fails with ``timeout
-       after 1000 cycles waiting for the retry acknowledge``
-   * - The same
-     - The same
-     - ``err_random`` 101
-     - the same fatal error in cycle 4358, then no verdict within 150 s, so
-       undecided
+     - ``err_random`` 101 and 102, ``err_random_burst`` 103, ``soak`` 1002 and
+       1005
+     - the same fatal error of the peer, then both ends fatal and no verdict
+       within 60 to 150 s, short of the cycle watchdog, so undecided
 
 The reference model lets a retry request trail its expected number by the
 deliveries since the previous flit started, plus one, because the
@@ -2289,18 +2294,19 @@ of the expected one or more than ``WINDOW`` behind it, and the acknowledge
 check and the retry request check both failed on the first request.
 
 The second stale-number bug stamps the request from the expected number of two
-flit boundaries before its own. The model's retry request check passed every
-such request in these runs, because the number stayed within its allowance. In
-five of the six runs a request named the number just below the peer's
-``ack_ptr``, which an earlier flit of the same end had already acknowledged,
-and the peer declared fatal cause 2. The model allows that fatal error, because
-it saw a request outside the window. The tests catch the bug
-only through their own delivery checks, and ``err_corrupt_request`` not at
-all. The model has no check that a retry request names at least the number
-after the last acknowledge that its end sent, which would catch this bug. This
-copy was run with its testbench binary and the plusargs of the lists, not
-through ``scripts/run_tests.sh``, because ``err_random`` does not end within
-minutes on it, and the other eight runs of the first bug were not made on it.
+flit boundaries before its own. The model's retry request check caught it in
+3 of the 14 runs, where the request trailed by two with no delivery since the
+previous flit started. In 10 runs the request stayed within the allowance and
+named the number just below the peer's ``ack_ptr``, which an earlier flit of
+the same end had already acknowledged, so the peer declared fatal cause 2. The
+model allows that fatal error, because it saw a request outside the window.
+These runs fail only on the tests' own checks or not within the time given,
+and ``err_corrupt_request`` passes. The model has no check that a retry
+request names at least the number after the last acknowledge that its end
+sent, which would catch this bug in every run. This copy was run with its
+testbench binary and the plusargs of the lists, each run stopped after 60 to
+150 s of wall-clock time, not through ``scripts/run_tests.sh``, because most
+runs hang once both ends are fatal and the cycle watchdog is far away.
 
 Gaps
 ----
