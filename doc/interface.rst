@@ -590,6 +590,15 @@ zero again at each retrain, and the init replay counts as the first try of the
 next four. The tries and retrains are counted per retry and cleared when a retry
 succeeds.
 
+You should program ``RETRY_TIMEOUT`` to at least the round trip of a request
+and its replayed flit, which is the two one-way channel delays plus about 40
+cycles. The block accepts any value but 0, and a shorter timeout only costs
+repeated requests as long as four timeouts, each followed by a flit, outlast
+the round trip. Once they do not, a single lost flit on an otherwise quiet
+channel can use up the tries before the replay arrives, at each retrain again,
+until the end declares fatal. The reset value of 512 covers one-way delays of
+more than 200 cycles.
+
 Errors and their outcomes
 -------------------------
 
@@ -694,7 +703,8 @@ ignored on write.
      - ``RETRY_TIMEOUT``
      - RW
      - 512
-     - Bits 15:0, retry timeout in cycles. Software must not write 0.
+     - Bits 15:0, retry timeout in cycles. Software must not write 0, and
+       should write at least the round trip (see Retry).
    * - 0x00C
      - ``INIT_TIMEOUT``
      - RW
