@@ -35,6 +35,7 @@ module tlr_pair_props_sva #(
     input wire         phy_link_up_rx,
     input wire         phy_retrain_req_rx,
     input wire         phy_tx_ready_rx,
+    input wire         retry_open_rx,
     input wire         injected_rx,
     input wire         apb_write_rx,
     input wire [ 11:0] apb_paddr_rx,
@@ -49,7 +50,10 @@ module tlr_pair_props_sva #(
     input int return_delay,
     input int stored_upsets,
     input int rewritten_beats,
-    input int retrain_cycles
+    input int retrain_cycles,
+
+    // A test forging or rewriting beats at either end's receiver
+    input bit forging
 );
 
   `include "tlr_defs.vh"
@@ -319,6 +323,148 @@ module tlr_pair_props_sva #(
                worst_wait, worst_bound, 100.0 * worst_share, worst_cycle);
   end
 
+  // Open no retry once the channel has been quiet for the settle time. The
+  // count starts in the cycle after the last fault, or once both ends are
+  // active again when the link was out of ACTIVE then, so an init exchange or
+  // retrain in progress adds exactly its own length. A retrain that starts
+  // later in the stretch does not restart it. The settle time is
+  //   Dab + Dba + S + QUIET_MARGIN
+  // where Dab and Dba are the one-way delays and S the stall cycles of both
+  // PHYs since the count started. A flit damaged just before the count starts
+  // is found one forward delay later, or at the next flit when it was
+  // dropped, and a request in flight the other way can make the sender rewind
+  // one return delay later, whose replay then needs one more forward delay.
+  localparam longint QUIET_MARGIN = 64;
+
+  longint fault_stalls = 0;
+  longint quiet_from = 0;
+  longint quiet_stalls_from = 0;
+  longint active_from = 0;
+  longint quiet_age;
+  longint quiet_stalls;
+  longint quiet_settle;
+  bit settling = 1'b1;
+  bit retry_open_last = 1'b0;
+
+  // A flit forged at a receiver ends a quiet stretch as a channel fault does
+  wire quiet_fault = fault || forging;
+  wire both_active = link_state_tx == LINK_ACTIVE && link_state_rx == LINK_ACTIVE;
+
+  always @(posedge clk) begin
+    retry_open_last <= retry_open_rx;
+    if (quiet_fault) fault_stalls <= stall_total;
+    if (!both_active) active_from <= cycle + 1;
+    if (quiet_fault || (settling && !both_active)) begin
+      settling <= 1'b1;
+      quiet_from <= cycle + 1;
+      quiet_stalls_from <= stall_total;
+    end else begin
+      settling <= 1'b0;
+    end
+  end
+
+  always @(*) begin
+    quiet_age = cycle - quiet_from;
+    quiet_stalls = stall_total - quiet_stalls_from;
+    quiet_settle = longint'(channel_delay) + longint'(return_delay) + quiet_stalls + QUIET_MARGIN;
+  end
+
+  wire retry_opens = retry_open_rx && !retry_open_last;
+  wire retry_closes = !retry_open_rx && retry_open_last;
+  wire quiet_live = started && !quiet_fault && !settling;
+
+  a_quiet_no_retry :
+  assert property (quiet_live && retry_opens |-> quiet_age <= quiet_settle)
+  else $error("%s: retry opened %0d cycles into a quiet stretch from cycle %0d, settle time %0d",
+              NAME, quiet_age, quiet_from, quiet_settle);
+
+  // Cover a retry that opens late in a quiet stretch, past half the settle time
+  c_quiet_late_retry :
+  cover property (quiet_live && retry_opens && 2 * quiet_age > quiet_settle);
+
+  // Keep the latest opening against its settle time for the end of the run
+  real quiet_worst_share = -1.0;
+  longint quiet_worst_age = 0;
+  longint quiet_worst_settle = 0;
+  longint quiet_worst_cycle = 0;
+  int quiet_openings = 0;
+
+  always @(posedge clk) begin
+    if (quiet_live && retry_opens) begin
+      quiet_openings <= quiet_openings + 1;
+      if (real'(quiet_age) / real'(quiet_settle) > quiet_worst_share) begin
+        quiet_worst_share  <= real'(quiet_age) / real'(quiet_settle);
+        quiet_worst_age    <= quiet_age;
+        quiet_worst_settle <= quiet_settle;
+        quiet_worst_cycle  <= cycle;
+      end
+    end
+  end
+
+  // Trace every stretch with an opening under +QUIET_PROBE
+  // A stretch runs from one fault to the next, through retrains of its own.
+  bit quiet_probe = 1'b0;
+  bit retrain_req_last = 1'b0;
+  longint stretch_from = 0;
+  longint stretch_latest = -1;
+  longint stretch_latest_active = 0;
+  longint stretch_stalls = 0;
+  longint stretch_inactive = 0;
+  int stretch_openings = 0;
+  int stretch_successes = 0;
+  int stretch_retrains = 0;
+  int stretch_delivered = 0;
+
+  initial quiet_probe = $test$plusargs("QUIET_PROBE");
+
+  always @(posedge clk) retrain_req_last <= phy_retrain_req_rx;
+
+  function automatic void stretch_report(longint last_cycle);
+    if (!quiet_probe || stretch_openings == 0) return;
+    $display("QUIET %s from %0d to %0d latest %0d active %0d stalls %0d delays %0d %0d %s", NAME,
+             stretch_from, last_cycle, stretch_latest, stretch_latest_active, stretch_stalls,
+             channel_delay, return_delay, $sformatf(
+             "timeout %0d openings %0d successes %0d retrains %0d inactive %0d delivered %0d",
+             retry_timeout_rx_reg, stretch_openings, stretch_successes, stretch_retrains,
+             stretch_inactive, stretch_delivered));
+  endfunction
+
+  always @(posedge clk) begin
+    if (quiet_fault) begin
+      stretch_report(cycle);
+      stretch_from <= cycle + 1;
+      stretch_latest <= -1;
+      stretch_openings <= 0;
+      stretch_successes <= 0;
+      stretch_retrains <= 0;
+      stretch_inactive <= 0;
+      stretch_delivered <= 0;
+    end else if (started) begin
+      if (!both_active) stretch_inactive <= stretch_inactive + 1;
+      if (deliver_any) stretch_delivered <= stretch_delivered + 1;
+      if (phy_retrain_req_rx && !retrain_req_last) stretch_retrains <= stretch_retrains + 1;
+      if (retry_closes && !fatal) stretch_successes <= stretch_successes + 1;
+      if (retry_opens) begin
+        stretch_openings <= stretch_openings + 1;
+        stretch_latest <= cycle - stretch_from;
+        stretch_latest_active <= cycle - active_from;
+        stretch_stalls <= stall_total - fault_stalls;
+        if (quiet_probe)
+          $display("[cycle %0d] QUIET %s opening %0d, %0d cycles after a fault, active %0d",
+                   cycle, NAME, stretch_openings + 1, cycle - stretch_from, cycle - active_from);
+      end
+    end
+  end
+
+  final begin
+    stretch_report(cycle);
+    if (quiet_worst_share < 0.0) $display("Quiet %s: no retry opened in a quiet stretch", NAME);
+    else
+      $display("Quiet %s: latest of %0d openings %0d cycles of a settle time of %0d (%0.1f%%) %s",
+               NAME, quiet_openings, quiet_worst_age, quiet_worst_settle, 100.0 * quiet_worst_share,
+               $sformatf("at cycle %0d", quiet_worst_cycle));
+  end
+
 endmodule
 
 // Programmed timeouts and hold-off of one end, from its APB writes
@@ -398,6 +544,7 @@ bind tlr_tb tlr_pair_props_sva #(
     .phy_link_up_rx    (link_up_b),
     .phy_retrain_req_rx(retrain_req_b),
     .phy_tx_ready_rx   (phy_tx_ready_b),
+    .retry_open_rx     (u_b.retry_open),
     .injected_rx       (u_b.u_csr.crc_injected || u_b.u_csr.ecc_injected),
     .apb_write_rx      (apb_psel_b && apb_penable_b && apb_pwrite_b),
     .apb_paddr_rx      (apb_paddr_b),
@@ -409,7 +556,8 @@ bind tlr_tb tlr_pair_props_sva #(
     .return_delay      (u_chan_ba.delay),
     .stored_upsets     (stored_upsets),
     .rewritten_beats   (rewritten_beats),
-    .retrain_cycles    (u_phy.retrain_cycles)
+    .retrain_cycles    (u_phy.retrain_cycles),
+    .forging           (filter_on[0] || filter_on[1])
 );
 
 bind tlr_tb tlr_pair_props_sva #(
@@ -442,6 +590,7 @@ bind tlr_tb tlr_pair_props_sva #(
     .phy_link_up_rx    (link_up_a),
     .phy_retrain_req_rx(retrain_req_a),
     .phy_tx_ready_rx   (phy_tx_ready_a),
+    .retry_open_rx     (u_a.retry_open),
     .injected_rx       (u_a.u_csr.crc_injected || u_a.u_csr.ecc_injected),
     .apb_write_rx      (apb_psel_a && apb_penable_a && apb_pwrite_a),
     .apb_paddr_rx      (apb_paddr_a),
@@ -453,5 +602,6 @@ bind tlr_tb tlr_pair_props_sva #(
     .return_delay      (u_chan_ab.delay),
     .stored_upsets     (stored_upsets),
     .rewritten_beats   (rewritten_beats),
-    .retrain_cycles    (u_phy.retrain_cycles)
+    .retrain_cycles    (u_phy.retrain_cycles),
+    .forging           (filter_on[0] || filter_on[1])
 );

@@ -222,11 +222,189 @@ task automatic test_soak();
   expect_healthy("soak");
 endtask
 
+
+// Quiet stretch stress: fault bursts of every channel kind, each followed by a long quiet stretch
+int quiet_timeouts[6] = '{1, 2, 4, 8, 16, 512};
+
+// Draw one direction's delay, short or long
+function automatic int quiet_draw_delay();
+  return $urandom_range(1) ? $urandom_range(16, 2) : $urandom_range(200, 64);
+endfunction
+
+// Set one channel's random damage rates
+function automatic void quiet_rates(bit b_to_a, int error_ppm, int burst_ppm, int drop_ppm);
+  if (b_to_a) begin
+    u_chan_ba.error_ppm = error_ppm;
+    u_chan_ba.burst_ppm = burst_ppm;
+    u_chan_ba.drop_ppm  = drop_ppm;
+  end else begin
+    u_chan_ab.error_ppm = error_ppm;
+    u_chan_ab.burst_ppm = burst_ppm;
+    u_chan_ab.drop_ppm  = drop_ppm;
+  end
+endfunction
+
+// Ask one channel for directed damage of a drawn kind
+task automatic quiet_directed(input bit b_to_a);
+  int seq;
+  int type_code;
+  int kind;
+  int reserved;
+  seq = (b_to_a ? int'(u_ref_b.wr_ptr) : int'(u_ref_a.wr_ptr)) + $urandom_range(3);
+  type_code = $urandom_range(4, 1);
+  kind = $urandom_range(4);
+  case (kind)
+    0: if (b_to_a) u_chan_ba.corrupt_next(type_code, $urandom_range(3, 1));
+       else u_chan_ab.corrupt_next(type_code, $urandom_range(3, 1));
+    1: if (b_to_a) u_chan_ba.drop_next(type_code, $urandom_range(3, 1));
+       else u_chan_ab.drop_next(type_code, $urandom_range(3, 1));
+    2: if (b_to_a) u_chan_ba.cut_seq(seq, $urandom_range(3));
+       else u_chan_ab.cut_seq(seq, $urandom_range(3));
+    3: begin
+      reserved = $urandom_range(1) ? 0 : $urandom_range(15, 6);
+      if (b_to_a) u_chan_ba.retype_next(type_code, reserved, 1);
+      else u_chan_ab.retype_next(type_code, reserved, 1);
+    end
+    default: if (b_to_a) u_chan_ba.corrupt_seq_copies(seq, $urandom_range(3, 1));
+             else u_chan_ab.corrupt_seq_copies(seq, $urandom_range(3, 1));
+  endcase
+endtask
+
+// Withdraw every damage request of one channel
+task automatic quiet_cancel(input bit b_to_a);
+  quiet_rates(b_to_a, 0, 0, 0);
+  if (b_to_a) begin
+    u_chan_ba.cancel_seq_requests();
+    u_chan_ba.corrupt_next(-1, 0);
+    u_chan_ba.drop_next(-1, 0);
+    u_chan_ba.cut_seq(-1, 1);
+    u_chan_ba.retype_count = 0;
+  end else begin
+    u_chan_ab.cancel_seq_requests();
+    u_chan_ab.corrupt_next(-1, 0);
+    u_chan_ab.drop_next(-1, 0);
+    u_chan_ab.cut_seq(-1, 1);
+    u_chan_ab.retype_count = 0;
+  end
+endtask
+
+function automatic bit quiet_fatal();
+  return u_a.link_state == STATE_FATAL || u_b.link_state == STATE_FATAL;
+endfunction
+
+// Check the fatal logs and link reset every fatal end
+// A peer that the link reset sends fatal (peer reset) is link reset too, and its log is not
+// checked.
+int quiet_recoveries = 0;
+
+task automatic quiet_recover();
+  logic [31:0] value;
+  for (int e = 0; e < 2; e++) quiet_cancel(e[0]);
+  u_chan_ab.quiet = 1'b1;
+  u_chan_ba.quiet = 1'b1;
+  wait_cycles(500);
+  for (int e = 0; e < 2; e++) begin
+    if ((e ? u_b.link_state : u_a.link_state) != STATE_FATAL) continue;
+    reg_read(e, ADDR_FATAL_LOG, value);
+    $display("[cycle %0d] quiet soak: end %s FATAL_LOG %08h", cycle, end_name(e), value);
+    expect_fatal_log(e, value);
+  end
+  quiet_recoveries++;
+  recover_fatal_ends("quiet soak");
+
+  // Clear the logs, including that of a peer which the link reset made fatal
+  for (int e = 0; e < 2; e++) reg_write(e, ADDR_FATAL_LOG, 1);
+endtask
+
+task automatic test_quiet_soak();
+  int timeout;
+  int rounds;
+  int burst_cycles;
+  int quiet_cycles;
+  int flits;
+  bit recover;
+  logic [31:0] value;
+
+  // Draw the set-up
+  if (!$value$plusargs("QUIET_RETRY_TIMEOUT=%d", timeout))
+    timeout = quiet_timeouts[$urandom_range(5)];
+  if (!$value$plusargs("QUIET_ROUNDS=%d", rounds)) rounds = 40;
+  recover = $test$plusargs("QUIET_RECOVER");
+  if (!$test$plusargs("CHANNEL_DELAY")) begin
+    u_chan_ab.delay = quiet_draw_delay();
+    u_chan_ba.delay = quiet_draw_delay();
+  end
+  u_phy.random_answers();
+  if (!$test$plusargs("PHY_STALL")) u_phy.stall_mode = $urandom_range(3);
+  $display("quiet soak: channel delay %0d A to B, %0d B to A, retry timeout %0d, PHY stall %s",
+           u_chan_ab.delay, u_chan_ba.delay, timeout, soak_stall_names[u_phy.stall_mode]);
+
+  error_bring_up();
+  set_retry_timeout(timeout);
+  flits = 0;
+
+  // Alternate fault bursts and quiet stretches
+  for (int round = 0; round < rounds && !(quiet_fatal() && !recover); round++) begin
+    int offered;
+    burst_cycles = $urandom_range(400, 8);
+    quiet_cycles = $urandom_range(6000, 1500);
+    offered = $urandom_range(3) == 0 ? 0 : $urandom_range(400, 20);
+    u_agent_a.max_gap = $urandom_range(8);
+    u_agent_b.max_gap = $urandom_range(8);
+    if (quiet_fatal()) quiet_recover();
+    if (offered > 0) begin
+      u_agent_a.start_random(offered, $urandom_range(1));
+      u_agent_b.start_random(offered, $urandom_range(1));
+      flits += offered;
+    end
+    $display("[cycle %0d] quiet soak: round %0d, burst %0d cycles, quiet %0d cycles, %0d flits",
+             cycle, round, burst_cycles, quiet_cycles, offered);
+
+    // Damage in both directions
+    u_chan_ab.quiet = 1'b0;
+    u_chan_ba.quiet = 1'b0;
+    for (int e = 0; e < 2; e++)
+      quiet_rates(e[0], soak_pick(0, 2000, 20000, 100000), soak_pick(0, 0, 2000, 20000),
+                  soak_pick(0, 0, 2000, 20000));
+    for (int k = 0; k < burst_cycles && !quiet_fatal(); k += 8) begin
+      if ($urandom_range(15) == 0) quiet_directed($urandom_range(1));
+      wait_cycles(8);
+    end
+    if (!quiet_fatal() && $urandom_range(5) == 0) soak_drop();
+
+    // Quiet stretch
+    for (int e = 0; e < 2; e++) quiet_cancel(e[0]);
+    u_chan_ab.quiet = 1'b1;
+    u_chan_ba.quiet = 1'b1;
+    for (int k = 0; k < quiet_cycles && !quiet_fatal(); k += 100) wait_cycles(100);
+  end
+
+  // Check delivery unless an end went fatal
+  if (recover && quiet_fatal()) quiet_recover();
+  if (quiet_fatal()) begin
+    for (int e = 0; e < 2; e++) begin
+      reg_read(e, ADDR_FATAL_LOG, value);
+      $display("quiet soak: end %s FATAL_LOG %08h", end_name(e), value);
+    end
+    tb_fail("quiet soak: an end went fatal");
+    return;
+  end
+  wait_quiet_delivery(100_000);
+  $display("quiet soak: delivered %0d A to B and %0d B to A of %0d, %0d fatal errors recovered",
+           u_sb_ab.delivered, u_sb_ba.delivered, flits, quiet_recoveries);
+  if (quiet_recoveries == 0) begin
+    expect_that(u_sb_ab.delivered == flits && u_sb_ba.delivered == flits, $sformatf(
+                "delivered %0d and %0d of %0d", u_sb_ab.delivered, u_sb_ba.delivered, flits));
+    expect_healthy("quiet soak");
+  end
+endtask
+
 task automatic run_soak(input string name, output bit found);
   found = 1'b1;
   case (name)
     "soak": soak_test = 1;
     "soak_fill": soak_test = 2;
+    "quiet_soak": soak_test = 3;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -243,6 +421,12 @@ end
 initial begin
   wait (soak_test == 2);
   test_random("soak_fill", FILL_FLITS, 1'b1);
+  soak_finished = 1'b1;
+end
+
+initial begin
+  wait (soak_test == 3);
+  test_quiet_soak();
   soak_finished = 1'b1;
 end
 
