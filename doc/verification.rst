@@ -1078,6 +1078,88 @@ fired in cycle 47,644 with a bound of 25,784 cycles, long before the cycle
 watchdog at 2,000,000. On the same copy ``err_random`` (seed 101) passes,
 so that test never waits on a timeout reissue.
 
+Quiet channel
+~~~~~~~~~~~~~
+
+``a_quiet_no_retry`` is the twin of the quiet-channel property: once the
+channel has been quiet for a settle time, no retry opens at either end. In each
+direction it watches the receiving end's ``retry_open`` and fails when a retry
+opens later than this many cycles after the count start::
+
+   D_AB + D_BA + S + 64
+
+``D_AB`` and ``D_BA`` are the one-way channel delays, and ``S`` counts the
+cycles since the count started in which either PHY held ``m_phy_tx_ready`` low,
+once for each end. The count starts in the cycle after the last fault, with the
+faults of the response bound and any beat that a test forges at a receiver. If
+either end is out of the active state at that point, the count starts instead
+in the first cycle in which both ends are active again, so a retrain or init
+exchange in progress adds exactly its own length. A retrain that starts later,
+in the quiet period, does not restart the count.
+
+The terms cover the flits in flight when the channel turns quiet. A flit
+damaged just before it is found one forward delay later, and a dropped flit is
+found only at the next flit, which the sender's stalls can hold back. A retry
+request on its way in the other direction can make the sender rewind one return
+delay later, and the rewound flits need one more forward delay. The 64 cycles
+cover the flit boundaries and the transmit and receive pipelines. Because the
+bound was set from the specification and checked against measurements, its
+margin is reported as the share of the settle time used, as for
+``a_p7_response``. At the end of every test the twin prints its latest opening
+against the settle time for each direction. ``c_quiet_late_retry`` covers an
+opening past half the settle time. With ``+QUIET_PROBE`` the checker also
+prints every opening and, for each stretch between two faults that had one,
+its latest opening, the delays, the stall cycles, the openings, successes and
+retrains, and the cycles out of the active state.
+
+The figures below come from a run of every test list with ``+QUIET_PROBE``
+(``TB_PLUSARGS=+QUIET_PROBE bash scripts/run_tests.sh`` into a build of this
+state). The cases, coverage, corners and quiet lists and
+``err_request_window_held`` ran on the final checker, and the other lists on
+the checker before a forging filter counted as a fault, which they never use.
+Every test passed apart from ``rst_during_retrain`` (a known issue) and
+``quiet_soak`` seeds 7003 and 7008 (see `Quiet-channel stress`_). Each row gives the opening with the largest
+share of its settle time in the list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test list
+     - Openings, A to B and B to A
+     - Largest share, cycles of settle time
+   * - ``tests.list``
+     - 16, 16
+     - 68 of 198 (``framing_cut``, 52)
+   * - ``tests_cases.list``
+     - 4, 11
+     - 88 of 202 (``case_link_drop_first_bringup_a``)
+   * - ``tests_corners.list``
+     - 34, 0
+     - 68 of 192 (``cov_inject_write_at_clear``)
+   * - ``tests_coverage.list``
+     - 7, 5
+     - 155 of 384 (``cov_request_full_window``)
+   * - ``tests_error.list``
+     - 205, 86
+     - 144 of 210 (``err_retrain_first_cycle``, 157)
+   * - ``tests_mutants.list``
+     - 4, 0
+     - 68 of 200 (``err_drop_in_replay_waiting``)
+   * - ``tests_quiet.list``, passing seeds
+     - 112, 119
+     - 75 of 128 (``quiet_soak``, 7016)
+   * - ``tests_soak.list``
+     - 1,047, 864
+     - 142 of 192 (``soak``, 1014)
+
+The largest share is 74%. ``cov_rewind_target_passed`` failed the twin until
+a forging filter counted as a fault: its forged ``phase`` 0 init flit sends end
+A back to init, and B then opens a retry on the flit that A cut short.
+
+A retrain that starts in the quiet period can open a retry well after the
+settle time, so the property in this form does not hold (see
+`Quiet-channel stress`_).
+
 Random soak
 -----------
 
@@ -1262,6 +1344,137 @@ against the target. The table is from the ``make test`` stage of the
 first cycle, and seven in its second. The seeds at 64 cycles each way and
 ``soak_fill`` recovered from 565 single errors in at most 163 cycles (seed
 2002).
+
+Quiet-channel stress
+--------------------
+
+``quiet_soak`` looks for retries that keep opening on a quiet channel. Each
+round damages both channels for 8 to 400 cycles and then keeps them quiet for
+1,500 to 6,000 cycles. In the burst each direction flips, bursts and drops
+flits at rates drawn from 0 to 10% of flits each, and every 8 cycles one chance
+in 16 asks for directed damage of a drawn kind: the next one to three flits of
+a type corrupted or dropped, a start mark moved, a flit given a reserved type
+under a good CRC, or up to three copies of one flit damaged. One round in six
+also drops the link. Both packers offer 20 to 400 flits in a round (none in a
+quarter of the rounds) with gaps of up to 8 cycles, and every flit is checked
+by the reference model and the scoreboard as in the soak. The seed draws a PHY
+stall mode, retrain answer delays as in the soak, each channel delay (2 to 16
+or 64 to 200 cycles) and a ``RETRY_TIMEOUT`` of 1, 2, 4, 8, 16 or 512 cycles
+for both ends, and the list can set them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Sets
+   * - ``+QUIET_RETRY_TIMEOUT``
+     - ``RETRY_TIMEOUT`` of both ends
+   * - ``+QUIET_ROUNDS``
+     - Rounds, 40 unless set
+   * - ``+QUIET_RECOVER``
+     - Link reset every fatal end and go on, instead of failing
+   * - ``+CHANNEL_DELAY``, ``+PHY_STALL``, ``+RETRAIN_CYCLES``
+     - As in every test
+
+Stored-bit upsets are left to the soak. A fatal error fails the test unless
+``+QUIET_RECOVER`` is given, and the test then checks each fatal log against
+the reference model and the scoreboard before the link reset, and skips the
+final delivery count and health check.
+
+The list ``tests_quiet.list`` holds eight seeds. Six pass: ``RETRY_TIMEOUT``
+8 at delays of 2, 3 and drawn, 4 at 2 cycles, and 32 at 2 and 32 cycles, the
+last three with every retrain answered in the request's first cycle
+(``+RETRAIN_CYCLES=0``). Seeds 7003 and 7008 fail ``a_quiet_no_retry`` and are
+kept as known issues.
+
+The probe behind the list ran ``quiet_soak`` with ``+QUIET_PROBE`` over 74
+seeds, 10 to 20 rounds each: every ``RETRY_TIMEOUT`` above, 32 too, delays
+from 2 to 200 cycles, every stall mode, drawn and first-cycle retrain answers,
+24 of the seeds with ``+QUIET_RECOVER`` and
+``+verilator+error+limit+100000`` so that a fatal error or a failed assertion
+did not end them. Together with the whole suite it traced 3,488 stretches
+with a retry opening. No stretch had openings that kept recurring. Every retry
+in a stretch closed with a success except possibly the last, at most 7 retries
+opened in one stretch (all within one forward delay of the fault, from flits
+damaged in flight), and in the 975 stretches that lasted 1,500 cycles or more
+no retry opened later than 189 cycles into the stretch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``RETRY_TIMEOUT``
+     - Stretches with the link active throughout: latest opening, delay, stalls
+     - Stretches with a retrain or init exchange: latest opening, delay, stalls
+     - Runs with a fatal error
+   * - 1
+     - 187 (183, 0)
+     - 396 (183, 0)
+     - 11 of 12 (6002 stopped earlier at ``a_corrected``)
+   * - 2
+     - 126 (126, 16)
+     - 256 (111, 30)
+     - 12 of 12
+   * - 4
+     - 189 (185, 0)
+     - 330 (111, 44)
+     - 14 of 16 (not 7001, and 7003 stopped earlier at the twin)
+   * - 8
+     - 145 (141, 0)
+     - 175 (175, 0)
+     - 7 of 16, at delays of 81 cycles and more, and at 16 with first-cycle
+       answers
+   * - 16
+     - 78 (74, 0)
+     - 744 (165, 104)
+     - 4 of 9, at delays of 74 cycles and more, and at 32 with first-cycle
+       answers
+   * - 32
+     - 40 (32, 0)
+     - 75 (32, 0)
+     - 0 of 4
+   * - 512
+     - 108 (104, 0)
+     - 56 (12, 7)
+     - 0 of 5
+
+The openings are counted from the last fault. With the link active for the
+whole stretch, no retry opened later than 12 cycles after the forward delay
+and the stall cycles, and the largest share of the settle time was 44%. A
+stretch in which an end retrained behaves differently. When four requests and
+their timeouts take less than the round trip of a request and its replayed
+flit, one lost flit on a quiet channel retrains the receiving end twice and
+ends in a fatal error (cause 1), as the specification's escalation rules
+require. Most fatal errors in the table came in a burst, but in seed 6017
+(``RETRY_TIMEOUT`` 4, 11 cycles each way), for example, one retry opened 14
+cycles into a quiet stretch, retrained twice and ended fatal 181 cycles in. The specification allows any ``RETRY_TIMEOUT`` but 0.
+
+A retrain that starts in the quiet period can also open a retry long after the
+settle time. In seed 7008 (``RETRY_TIMEOUT`` 8, 32 cycles each way, first-cycle
+answers) flit 122 from B is dropped in cycle 17,100, the last fault, and end A
+opens a retry in cycle 17,121. Its requests go out 12 cycles apart against a
+round trip of about 72, so A retrains in cycles 17,166 and 17,299. The PHY
+answers both in the request's first cycle, so B's link stays up and B learns of
+each retrain from A's ``phase`` 0 init flits. After the second, A completes its
+exchange on B's ``phase`` 1 flits from the exchange before, which are still in
+the channel, and A's retry succeeds in cycle 17,338. A's new ``phase`` 0 flits
+then send the active B back to init, B cuts short the flit it is sending, and A
+takes the cut flit as a framing error and opens a retry in cycle 17,381, 280
+cycles into the stretch against a settle time of 128. Each step follows the
+specification. Seed 7003 shows the same at ``RETRY_TIMEOUT`` 4 and 16 cycles
+each way (163 cycles against 96), and in the probe the twin fired four more
+times, at ``RETRY_TIMEOUT`` 2, 4 and 16, up to 744 cycles into a stretch
+against 498. Counted from the cycle both ends were last active, no such
+opening came later than 75 cycles. A settle time that holds on these traces
+must cover retrains that start in the quiet period, as the response bound of
+P7 does with its ``12 T + 4 (R + I)`` terms.
+
+The probe also found a run in which ``a_corrected`` of the retry machine
+checker fires. In ``quiet_soak`` seed 6002 (``RETRY_TIMEOUT`` 1, 4 cycles each
+way, pattern stalls, 20 rounds), end B chooses the fourth request after its
+second retrain at the flit boundary of cycle 505. In cycle 507 its expected
+flit 5 is delivered and the request's timeout ends, and the end declares fatal
+in that cycle instead of closing the retry. The specification does not say
+which of the two wins, and the checker expects the success.
 
 Cover points
 ------------
