@@ -1381,11 +1381,12 @@ Stored-bit upsets are left to the soak. A fatal error fails the test unless
 the reference model and the scoreboard before the link reset, and skips the
 final delivery count and health check.
 
-The list ``tests_quiet.list`` holds eight seeds. Six pass: ``RETRY_TIMEOUT``
+The list ``tests_quiet.list`` holds nine seeds. Six pass: ``RETRY_TIMEOUT``
 8 at delays of 2, 3 and drawn, 4 at 2 cycles, and 32 at 2 and 32 cycles, the
 last three with every retrain answered in the request's first cycle
-(``+RETRAIN_CYCLES=0``). Seeds 7003 and 7008 fail ``a_quiet_no_retry`` and are
-kept as known issues.
+(``+RETRAIN_CYCLES=0``). Seeds 7003 and 7008 fail ``a_quiet_no_retry`` and seed
+6002 fails ``a_corrected``, as described below, and they are kept as known
+issues.
 
 The probe behind the list ran ``quiet_soak`` with ``+QUIET_PROBE`` over 74
 seeds, 10 to 20 rounds each: every ``RETRY_TIMEOUT`` above, 32 too, delays
