@@ -1082,20 +1082,33 @@ Quiet channel
 ~~~~~~~~~~~~~
 
 ``a_quiet_no_retry`` is the twin of the quiet-channel property: once the
-channel has been quiet for a settle time, no retry opens at either end. In each
-direction it watches the receiving end's ``retry_open`` and fails when a retry
-opens later than this many cycles after the count start::
+channel has been quiet and both ends active for a settle time, no retry opens
+at either end. In each direction it watches the receiving end's
+``retry_open`` and fails when a retry opens later than this many cycles after
+the count start::
 
    D_AB + D_BA + S + 64
 
 ``D_AB`` and ``D_BA`` are the one-way channel delays, and ``S`` counts the
 cycles since the count started in which either PHY held ``m_phy_tx_ready`` low,
-once for each end. The count starts in the cycle after the last fault, with the
-faults of the response bound and any beat that a test forges at a receiver. If
-either end is out of the active state at that point, the count starts instead
-in the first cycle in which both ends are active again, so a retrain or init
-exchange in progress adds exactly its own length. A retrain that starts later,
-in the quiet period, does not restart the count.
+once for each end. The count starts in the cycle after the later of the last
+fault and the last cycle in which either end was out of the active state. The
+faults are those of the response bound and any beat that a test forges at a
+receiver. A retrain or init exchange therefore restarts the count when it
+ends, whether it was in progress at the last fault or started later in the
+quiet period. This is the form of the proofs' quiet-age check with its age
+counted from the last cycle in which an end was not active (see *Formal
+proofs*, section *Retry openings on a quiet channel*).
+
+A first form of the twin started the count at the last fault, or when both ends
+were active again if the link was out of the active state then, so a retrain
+that started later did not restart it. ``quiet_soak`` seeds 7003 and 7008
+failed that form (see `Quiet-channel stress`_). There a retrain inside the quiet
+period sends the active peer back to init, the peer cuts the flit it is
+sending, and the first end opens a retry on the cut flit long after the last
+fault. Every step follows the specification, so the twin was given the form
+above. Under it, the late openings of seeds 7003 and 7008 come 18 and 34 cycles
+after the count start, against settle times of 96 and 128.
 
 The terms cover the flits in flight when the channel turns quiet. A flit
 damaged just before it is found one forward delay later, and a dropped flit is
@@ -1107,7 +1120,7 @@ bound was set from the specification and checked against measurements, its
 margin is reported as the share of the settle time used, as for
 ``a_p7_response``. At the end of every test the twin prints its latest opening
 against the settle time for each direction. ``c_quiet_late_retry`` covers an
-opening past half the settle time. With ``+QUIET_PROBE`` the checker also
+opening past a quarter of the settle time. With ``+QUIET_PROBE`` the checker also
 prints every opening and, for each stretch between two faults that had one,
 its latest opening, the delays, the stall cycles, the openings, successes and
 retrains, and the cycles out of the active state.
@@ -1156,9 +1169,12 @@ The largest share is 74%. ``cov_rewind_target_passed`` failed the twin until
 a forging filter counted as a fault: its forged ``phase`` 0 init flit sends end
 A back to init, and B then opens a retry on the flit that A cut short.
 
-A retrain that starts in the quiet period can open a retry well after the
-settle time, so the property in this form does not hold (see
-`Quiet-channel stress`_).
+These figures were measured with the first form of the twin. With the present
+form, a run of the cases, coverage, corners and quiet lists and of
+``framing_cut`` 52, ``cov_rewind_target_passed`` 509,
+``err_retrain_first_cycle`` 157 and ``soak`` 1014 gave a largest share of 35%
+(``soak`` 1014, 68 of 192 cycles), and every opening came within 69 cycles of
+its count start.
 
 Random soak
 -----------
@@ -1381,12 +1397,22 @@ Stored-bit upsets are left to the soak. A fatal error fails the test unless
 the reference model and the scoreboard before the link reset, and skips the
 final delivery count and health check.
 
-The list ``tests_quiet.list`` holds nine seeds. Six pass: ``RETRY_TIMEOUT``
-8 at delays of 2, 3 and drawn, 4 at 2 cycles, and 32 at 2 and 32 cycles, the
-last three with every retrain answered in the request's first cycle
-(``+RETRAIN_CYCLES=0``). Seeds 7003 and 7008 fail ``a_quiet_no_retry`` and seed
-6002 fails ``a_corrected``, as described below, and they are kept as known
-issues.
+The list ``tests_quiet.list`` holds nine seeds: ``RETRY_TIMEOUT`` 8 at
+delays of 2, 3, 32 and drawn, 4 at 2 and 16 cycles, 32 at 2 and 32 cycles, and
+1 at 4 cycles. Seeds 7001 to 7016 answer every retrain in the request's first
+cycle (``+RETRAIN_CYCLES=0``). Seeds 7003 and 7008 failed the
+first form of ``a_quiet_no_retry`` and seed 6002 failed ``a_corrected``, as
+described below. Seeds 7003 (``RETRY_TIMEOUT`` 4 at 16 cycles) and 6002
+(``RETRY_TIMEOUT`` 1) run with ``+QUIET_RECOVER``, because their timeouts are
+below the round trip that the specification advises, so a single loss can end
+in a fatal error there as the escalation rules require. Without it, 7003 fails
+in cycle 10,857 and 6002 in cycle 519 on that fatal error, after the events
+they were kept for. With it, 6002 fails in cycle 15,242 on the reference
+model, which finds no cause that it allows for a fatal error of end A in cycle
+15,211. A retrained twice, in cycles 15,048 and 15,168, and the model's count
+of retrains had started again at a delivery at A in between. The seed is
+listed as a known issue until it is known whether the RTL or the model is
+wrong.
 
 The probe behind the list ran ``quiet_soak`` with ``+QUIET_PROBE`` over 74
 seeds, 10 to 20 rounds each: every ``RETRY_TIMEOUT`` above, 32 too, delays
@@ -1470,12 +1496,15 @@ must cover retrains that start in the quiet period, as the response bound of
 P7 does with its ``12 T + 4 (R + I)`` terms.
 
 The probe also found a run in which ``a_corrected`` of the retry machine
-checker fires. In ``quiet_soak`` seed 6002 (``RETRY_TIMEOUT`` 1, 4 cycles each
+checker fired. In ``quiet_soak`` seed 6002 (``RETRY_TIMEOUT`` 1, 4 cycles each
 way, pattern stalls, 20 rounds), end B chooses the fourth request after its
-second retrain at the flit boundary of cycle 505. In cycle 507 its expected
-flit 5 is delivered and the request's timeout ends, and the end declares fatal
-in that cycle instead of closing the retry. The specification does not say
-which of the two wins, and the checker expects the success.
+second retrain at the flit boundary of cycle 505. Its timeout of one cycle
+ends the last try in cycle 506, so the end declares fatal, and ``lrsm_fatal``
+pulses in cycle 507 while the link is still active. Its expected flit 5 is
+delivered on ``m_rx`` in that cycle as well. The retry has already failed by
+then, as the specification's escalation rules say, so the end does not close
+it. The checker expected a success because the link was active, and it now
+expects none once the end has declared fatal.
 
 Cover points
 ------------

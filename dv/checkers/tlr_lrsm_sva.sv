@@ -43,9 +43,12 @@ module tlr_lrsm_sva #(
   wire             failed = rx_bad || rx_lost;
   wire             recovered = rx_deliver || rx_idle_match;
   wire             chosen = tx_boundary && tx_sel == SRC_RETRY_REQ;
-  wire             success = active && retry_open && recovered;
-  wire             ack_match = rx_retry_ack && rx_seq == rx_expected;
   wire             halted;
+  wire             ack_match = rx_retry_ack && rx_seq == rx_expected;
+
+  // Close no retry once the end has declared fatal, because its last try has
+  // already failed, even though the link is still active in that cycle
+  wire             success = active && !halted && retry_open && recovered;
 
   // Count tries and retrains from the ports
   reg  [      2:0] tries_count_reg;

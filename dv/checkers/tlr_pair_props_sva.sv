@@ -323,11 +323,11 @@ module tlr_pair_props_sva #(
                worst_wait, worst_bound, 100.0 * worst_share, worst_cycle);
   end
 
-  // Open no retry once the channel has been quiet for the settle time. The
-  // count starts in the cycle after the last fault, or once both ends are
-  // active again when the link was out of ACTIVE then, so an init exchange or
-  // retrain in progress adds exactly its own length. A retrain that starts
-  // later in the stretch does not restart it. The settle time is
+  // Open no retry once the channel has been quiet and both ends active for
+  // the settle time. The count starts in the cycle after the later of the
+  // last fault and the last cycle in which an end was out of ACTIVE, because
+  // a retrain that starts inside the stretch cuts flits and can open a retry
+  // at the peer long after the last fault. The settle time is
   //   Dab + Dba + S + QUIET_MARGIN
   // where Dab and Dba are the one-way delays and S the stall cycles of both
   // PHYs since the count started. A flit damaged just before the count starts
@@ -354,7 +354,7 @@ module tlr_pair_props_sva #(
     retry_open_last <= retry_open_rx;
     if (quiet_fault) fault_stalls <= stall_total;
     if (!both_active) active_from <= cycle + 1;
-    if (quiet_fault || (settling && !both_active)) begin
+    if (quiet_fault || !both_active) begin
       settling <= 1'b1;
       quiet_from <= cycle + 1;
       quiet_stalls_from <= stall_total;
@@ -378,9 +378,9 @@ module tlr_pair_props_sva #(
   else $error("%s: retry opened %0d cycles into a quiet stretch from cycle %0d, settle time %0d",
               NAME, quiet_age, quiet_from, quiet_settle);
 
-  // Cover a retry that opens late in a quiet stretch, past half the settle time
+  // Cover a retry that opens late in a quiet stretch, past a quarter of the settle time
   c_quiet_late_retry :
-  cover property (quiet_live && retry_opens && 2 * quiet_age > quiet_settle);
+  cover property (quiet_live && retry_opens && 4 * quiet_age > quiet_settle);
 
   // Keep the latest opening against its settle time for the end of the run
   real quiet_worst_share = -1.0;
