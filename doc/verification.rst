@@ -1969,6 +1969,11 @@ report prints them beside the hits of its own run.
      - The oldest owed flit delivered by a count that ran through a retrain
      - 90
      - ``case_init_timeout``, ``csr_counters``, ``csr_irq`` and 2 more
+   * - ``c_quiet_late_retry``
+     - ``tlr_pair_props_sva``
+     - A retry opening in a quiet stretch past a quarter of its settle time
+     - -
+     - ``framing_cut`` (52), ``err_retrain_first_cycle`` (157), ``soak`` (1014)
    * - ``c_retrain_first_cycle``
      - ``tlr_pair_cover``
      - A retrain request answered in the cycle in which it rises
