@@ -216,7 +216,8 @@ Closure findings
 
 The random soak, the coverage closure tests, the proofs and a probe of the
 testbench's PHY model found faults in the RTL after the block was complete.
-None loses, duplicates or reorders a flit. C3 hangs the link. The response
+None loses, duplicates or reorders a flit. C3 hangs the link, and C7 can turn
+a recovery into a fatal error. The response
 stages of the P7 proof found no hang that a reset trace reaches (see the proofs
 document).
 
@@ -302,3 +303,19 @@ document).
        outputs changed.
      - ``rst_during_retrain`` (seed 310), which fails in the first reset cycle
        of end A before the repair, and ``make pnr UNITS=tlr_lrsm``
+   * - C7
+     - A retry's fourth try times out and the end escalates to a retrain. The
+       awaited flit ``E`` had already arrived whole, and its delivery verdict
+       lands in the first cycle of the retrain. The retry machine counted a
+       success only in the active state, so ``E`` was delivered but the retry
+       stayed open with its retrain counted. At a ``RETRY_TIMEOUT`` of one
+       cycle the tries after the next exchange time out again and the end
+       declares fatal (cause 1) after a recovery that the specification ends
+       at the delivery.
+     - medium
+     - ``tlr_lrsm`` counts a success in any state but after a fatal
+       declaration. The retry machine checker expects the same and allows
+       the retry to close outside the active state only on a success.
+     - ``quiet_soak`` seed 6002 with ``+QUIET_RECOVER``, whose reference model
+       finds no cause for end A's fatal error in cycle 15,211 before the
+       repair

@@ -1407,12 +1407,16 @@ described below. Seeds 7003 (``RETRY_TIMEOUT`` 4 at 16 cycles) and 6002
 below the round trip that the specification advises, so a single loss can end
 in a fatal error there as the escalation rules require. Without it, 7003 fails
 in cycle 10,857 and 6002 in cycle 519 on that fatal error, after the events
-they were kept for. With it, 6002 fails in cycle 15,242 on the reference
-model, which finds no cause that it allows for a fatal error of end A in cycle
-15,211. A retrained twice, in cycles 15,048 and 15,168, and the model's count
-of retrains had started again at a delivery at A in between. The seed is
-listed as a known issue until it is known whether the RTL or the model is
-wrong.
+they were kept for. With it, 6002 failed in cycle 15,242 on the reference
+model, which found no cause that it allows for a fatal error of end A in cycle
+15,211. End A's fourth try timed out in cycle 15,166 and the end escalated to
+its second retrain, and its awaited flit 209, which had arrived whole, was
+delivered in cycle 15,168, the first cycle of the retrain. The retry machine
+counted a success only in the active state, so the retry stayed open with two
+retrains, and after the next init exchange four one-cycle timeouts declared
+fatal. The specification ends a retry on the delivery of its flit, and the
+model had cleared its count there. The RTL was repaired (design review row C7)
+and the seed passes.
 
 The probe behind the list ran ``quiet_soak`` with ``+QUIET_PROBE`` over 74
 seeds, 10 to 20 rounds each: every ``RETRY_TIMEOUT`` above, 32 too, delays
@@ -1504,7 +1508,9 @@ pulses in cycle 507 while the link is still active. Its expected flit 5 is
 delivered on ``m_rx`` in that cycle as well. The retry has already failed by
 then, as the specification's escalation rules say, so the end does not close
 it. The checker expected a success because the link was active, and it now
-expects none once the end has declared fatal.
+expects none once the end has declared fatal. Since the repair of design
+review row C7 it expects a success outside the active state as well, and
+``a_quiet`` lets a retry close outside the active state only on a success.
 
 Cover points
 ------------

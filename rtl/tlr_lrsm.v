@@ -81,9 +81,11 @@ module tlr_lrsm #(
   wire                       arm = live && (!open_reg || (ack_seen_reg && !tries_max));
   assign lrsm_req = (live && pending_reg) || (arm && failed);
 
-  // Decode cycle events
+  // Decode cycle events. A success counts outside ACTIVE as well, because the
+  // verdict of a flit that ended while active can land in the first cycle of
+  // a retrain, and the delivery of the awaited flit ends the retry.
   wire chosen = tx_boundary && (tx_sel == SRC_RETRY_REQ);
-  wire success = live && open_reg && recovered;
+  wire success = !halt_reg && open_reg && recovered;
   wire hit = live && open_reg && ack_seen_reg && failed;
 
   // A timeout of 0 expires after one cycle, like 1. An activation restarts

@@ -46,9 +46,9 @@ module tlr_lrsm_sva #(
   wire             halted;
   wire             ack_match = rx_retry_ack && rx_seq == rx_expected;
 
-  // Close no retry once the end has declared fatal, because its last try has
-  // already failed, even though the link is still active in that cycle
-  wire             success = active && !halted && retry_open && recovered;
+  // Close the retry on its flit in any state, but not once the end has
+  // declared fatal, because its last try has already failed then
+  wire             success = !halted && retry_open && recovered;
 
   // Count tries and retrains from the ports
   reg  [      2:0] tries_count_reg;
@@ -223,9 +223,10 @@ module tlr_lrsm_sva #(
   assert property (disable iff (!rst_n) crc_corrected |-> crc_corrected_seq == opened_seq_reg)
   else $error("crc_corrected_seq %0d, retry opened at %0d", crc_corrected_seq, opened_seq_reg);
 
-  // Quiet outside ACTIVE
+  // Quiet outside ACTIVE, but for a success on a verdict that lands there
   a_quiet :
-  assert property (disable iff (!rst_n) run && !active && !init_timeout_event |=> $stable(
+  assert property (disable iff (!rst_n) run && !active && !init_timeout_event && !success |=>
+      $stable(
       retry_open
   ) && !crc_corrected && !retrain_event && !lrsm_fatal)
   else $error("retry activity outside ACTIVE");
