@@ -128,6 +128,8 @@ module tlr_ref_end #(
   bit zeroed_flit_done = 1'b0;
   bit [7:0] replay_next = '0;
   bit replay_open = 1'b0;
+  bit ack_sent_any = 1'b0;
+  bit [7:0] last_ack_sent = '0;
   longint new_sent = 0;
   longint replayed = 0;
 
@@ -248,6 +250,7 @@ module tlr_ref_end #(
     accepted_since_clear = 0;
     first_unsent = '0;
     replay_open = 1'b0;
+    ack_sent_any = 1'b0;
     sent_in_flit = 1'b0;
     sent_zeroed = 1'b0;
     zeroed_flit_done = 1'b0;
@@ -384,6 +387,11 @@ module tlr_ref_end #(
         // go on, so the number may trail the current one by more than one.
         if (int'(8'(rx_expected - seq)) > int'(8'(rx_expected - expected_at_start)) + 1)
           fail($sformatf("retry request for %0d, expected receive number %0d", seq, rx_expected));
+
+        // The expected number never falls, so the request must name a number after every
+        // acknowledge sent before it. The peer can send at most WINDOW past the last one.
+        if (ack_sent_any && int'(8'(seq - 8'd1 - last_ack_sent)) > WINDOW)
+          fail($sformatf("retry request for %0d, last ack sent %0d", seq, last_ack_sent));
         if (header[20] && ack != 8'(seq - 8'd1))
           fail($sformatf("retry request for %0d carries ack %0d", seq, ack));
       end
@@ -452,6 +460,10 @@ module tlr_ref_end #(
         check_header(header);
       end
       expected_at_start = rx_expected;
+      if (header[20]) begin
+        ack_sent_any  = 1'b1;
+        last_ack_sent = header[19:12];
+      end
       if (sent_type == TYPE_INIT) begin
         active = 1'b0;
         replay_open = 1'b0;
