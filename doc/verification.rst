@@ -2508,34 +2508,41 @@ timeout reissue (see `Formal properties`_) are given in their sections.
        expected number of two flit boundaries earlier
      - ``err_both_directions`` 112, ``err_request_window_held`` 182, ``soak``
        1003
-     - fail on the model's retry request check, two flits behind (cycle 1094
-       in seed 112: ``ref_a: retry request for 142, expected receive number
-       144``)
+     - fail at the first request on the model's retry request check, two
+       flits behind (cycle 1094 in seed 112: ``ref_a: retry request for 142,
+       expected receive number 144``), and the check against the last
+       acknowledge sent fails the same flit
    * - The same
      - The same
-     - ``err_corrupt_request`` 121
-     - passes, so the bug survives
-   * - The same
-     - The same
-     - ``err_repeated_requests`` 125, ``err_spurious_request`` 133,
-       ``err_both_directions`` 111, ``err_request_in_replay`` 126,
-       ``err_request_window_held`` 181
-     - the model reports nothing. The peer declares fatal cause 2 on a request
-       one below its ``ack_ptr`` (cycle 1695 in seed 125), which the model
-       allows, and the test fails on its own checks (``delivery stalled``, a
-       retry acknowledge that never comes, or a retry that does not close)
-   * - The same
-     - The same
-     - ``err_random`` 101 and 102, ``err_random_burst`` 103, ``soak`` 1002 and
-       1005
-     - the same fatal error of the peer, then both ends fatal and no verdict
-       within 60 to 150 s, short of the cycle watchdog, so undecided
+     - ``err_random`` 101 and 102, ``err_random_burst`` 103,
+       ``err_both_directions`` 111, ``err_corrupt_request`` 121,
+       ``err_repeated_requests`` 125, ``err_request_in_replay`` 126,
+       ``err_spurious_request`` 133, ``err_request_window_held`` 181,
+       ``soak`` 1002 and 1005
+     - each fails at the first request, in cycles 1105 to 4291, on the check
+       against the last acknowledge sent, because the request names the
+       number that its end has already acknowledged (cycle 1628 in seed 125:
+       ``ref_b: retry request for 150, last ack sent 150``)
 
-The reference model lets a retry request trail its expected number by the
+The reference model checks the number of every retry request that an end sends
+in two ways. It lets the number trail the end's expected number by the
 deliveries since the previous flit started, plus one, because the
 specification lets a PHY stall hold a request that was stamped at its flit
-boundary (section *Retry*). The first stale-number bug shows that this wider
-check still fails a request that trails by more. At activation the register holds 0,
+boundary (section *Retry*). It also fails a request whose number is not after
+the last acknowledge carried by a flit that the same end sent before it. The
+request's number and every acknowledge are stamped from the expected number,
+which never falls, so a request can never name a number that its end has
+already acknowledged. A number 1 to ``WINDOW`` + 1 ahead of that acknowledge
+passes, because the peer cannot send more than ``WINDOW`` flits past the last
+acknowledge it has heard. The history of acknowledges starts again at a reset
+and at a link reset, where the expected number returns to 0 and ``ack_valid``
+is cleared. It is kept through a retrain and an init exchange, because they
+keep the expected number. The message names the end, the request's number and
+the last acknowledge sent, for example ``ref_b: retry request for 150, last ack
+sent 150``.
+
+The first stale-number bug shows that the trail allowance still fails a request
+that trails by more. At activation the register holds 0,
 so the first request of every run carries 0 with ``ack`` 255, 44 to 209 flits
 behind, and its header is consistent, so no assertion on the header fires. When
 the request is more than ``WINDOW`` flits behind, the model's acknowledge check
@@ -2548,19 +2555,24 @@ of the expected one or more than ``WINDOW`` behind it, and the acknowledge
 check and the retry request check both failed on the first request.
 
 The second stale-number bug stamps the request from the expected number of two
-flit boundaries before its own. The model's retry request check caught it in
-3 of the 14 runs, where the request trailed by two with no delivery since the
-previous flit started. In 10 runs the request stayed within the allowance and
-named the number just below the peer's ``ack_ptr``, which an earlier flit of
-the same end had already acknowledged, so the peer declared fatal cause 2. The
-model allows that fatal error, because it saw a request outside the window.
-These runs fail only on the tests' own checks or not within the time given,
-and ``err_corrupt_request`` passes. The model has no check that a retry
-request names at least the number after the last acknowledge that its end
-sent, which would catch this bug in every run. This copy was run with its
-testbench binary and the plusargs of the lists, each run stopped after 60 to
-150 s of wall-clock time, not through ``scripts/run_tests.sh``, because most
-runs hang once both ends are fatal and the cycle watchdog is far away.
+flit boundaries before its own. The model fails all 14 runs at the first
+request. In 11 of them the request stays within the trail allowance, because a
+delivery came after the previous flit started, and names the number that the
+same end's last acknowledge had already covered, so only the check against the
+last acknowledge sent fails it. In the other 3 the request trails by two with
+no delivery since the previous flit started, and both checks fail the same
+flit. The copy was built by ``scripts/run_tests.sh`` and run through it with a
+list of these 14 entries, so the cycle watchdog, not wall-clock time, would
+have ended a run that hung. Each run ended within 2 s of wall-clock time.
+
+Before the check against the last acknowledge sent was added, the model caught
+this bug in the same 3 runs only. In 10 of the others the peer declared fatal
+cause 2 on a request one below its ``ack_ptr``, which the model allows because
+it saw a request outside the window, and the runs failed only on the tests'
+own checks or hung with both ends fatal. ``err_corrupt_request`` passed. Those
+runs were made with the copy's testbench binary and stopped after 60 to 150 s
+of wall-clock time. The first stale-number bug was not run again with the new
+check.
 
 Gaps
 ----
