@@ -288,8 +288,18 @@ task automatic quiet_cancel(input bit b_to_a);
   end
 endtask
 
+// Tell whether an end is fatal. The synthesized netlist keeps no state names,
+// so its build takes the fatal errors that the reference models saw at the ports.
+function automatic bit end_fatal(int e);
+`ifdef TLR_NETLIST
+  return e ? u_ref_b.fatal_seen : u_ref_a.fatal_seen;
+`else
+  return (e ? u_b.link_state : u_a.link_state) == STATE_FATAL;
+`endif
+endfunction
+
 function automatic bit quiet_fatal();
-  return u_a.link_state == STATE_FATAL || u_b.link_state == STATE_FATAL;
+  return end_fatal(0) || end_fatal(1);
 endfunction
 
 // Check the fatal logs and link reset every fatal end
@@ -304,7 +314,7 @@ task automatic quiet_recover();
   u_chan_ba.quiet = 1'b1;
   wait_cycles(500);
   for (int e = 0; e < 2; e++) begin
-    if ((e ? u_b.link_state : u_a.link_state) != STATE_FATAL) continue;
+    if (!end_fatal(e)) continue;
     reg_read(e, ADDR_FATAL_LOG, value);
     $display("[cycle %0d] quiet soak: end %s FATAL_LOG %08h", cycle, end_name(e), value);
     expect_fatal_log(e, value);
