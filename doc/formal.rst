@@ -756,8 +756,12 @@ With the three additions, by hand beside up to three other proofs,
 top port joined, ``make formal FORMAL_JOBS=4`` passed all 26 tasks in 407 s
 on an otherwise quiet machine, with ``mark_control`` in 81 s,
 ``response_stage1`` in 175 s and ``response_stage2`` in 243 s, and
-``response_open_active32`` still fails at step 33 (105 s). ``.ci/run`` was
-not run on this state.
+``response_open_active32`` still fails at step 33 (105 s). In the ``.ci/run``
+run of this state, whose retry machine also counts a success outside the
+active state (design review row C7, found in simulation), ``mark_control``
+passed in 76 s, ``response_stage1`` in 171 s, ``response_stage2`` in 229 s
+and the three reach tasks in 34 s, 35 s and 32 s. The quiet-age tasks were
+not run again on that RTL.
 
 ``mark_control``, the two stages and the three reach tasks run in CI.
 ``response_bmc``
@@ -1036,11 +1040,9 @@ These are the assumptions and abstractions under which the proofs hold.
 Results
 -------
 
-The table below is the ``make formal`` stage of one run of ``.ci/run`` on
-the state before the invariants of the quiet-age work joined
-``mark_control``, on two jobs beside the tests and the mutants, which took
-1,286 s in all. ``mark_control`` and the two stages were run again by hand on
-this state (see Counterexamples). The times are longer than on an idle machine and vary from run to run.
+The table below is the ``make formal`` stage of the run of ``.ci/run`` on
+this state, on two jobs beside the tests and the mutants, which took 702 s in
+all. The times are longer than on an idle machine and vary from run to run.
 The FIFO tasks take about a second each, and their processor time rounds to
 zero. Each ``.sby`` file holds the time limit of its tasks: 900 s, 1,200 s for
 the quiet harness, 1,800 s for the two response stages, and 600 s for the
@@ -1059,161 +1061,163 @@ induction tasks of the marked-flit harness.
      - bounded
      - 50
      - PASS
-     - 398
-     - 354
+     - 229
+     - 202
    * - ``response_stage1``
      - bounded
      - 50
      - PASS
-     - 267
-     - 233
+     - 171
+     - 154
    * - ``mark_reach``
      - reach
      - 128
      - REACHED
-     - 470
-     - 416
+     - 212
+     - 178
    * - ``quiet_bmc``
      - bounded
      - 85
      - PASS
-     - 560
-     - 508
+     - 214
+     - 175
    * - ``quiet_reach``
      - reach
      - 85
      - REACHED
-     - 32
-     - 25
+     - 13
+     - 10
    * - ``rbuf_prove``
      - induction
      - unbounded
      - PASS
-     - 4
      - 2
+     - 1
    * - ``end_window``
      - induction
      - unbounded
      - PASS
-     - 80
-     - 74
+     - 58
+     - 49
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 72
-     - 67
+     - 32
+     - 27
    * - ``end_reach``
      - reach
      - 40
      - REACHED
-     - 37
-     - 39
+     - 19
+     - 17
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 41
-     - 40
+     - 22
+     - 16
    * - ``rx_reach``
      - reach
      - 24
      - REACHED
-     - 6
-     - 5
+     - 3
+     - 2
    * - ``pair_bmc``
      - bounded
      - 36
      - PASS
-     - 88
-     - 96
+     - 56
+     - 51
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 73
-     - 81
+     - 48
+     - 47
    * - ``pair_recovery``
      - reach
      - 40
      - REACHED
-     - 83
-     - 91
+     - 60
+     - 55
    * - ``mark_prove``
      - induction
      - unbounded
      - PASS
-     - 44
-     - 46
+     - 32
+     - 28
    * - ``mark_prove_ba``
      - induction
      - unbounded
      - PASS
      - 39
-     - 42
+     - 34
    * - ``mark_control``
      - induction
      - unbounded
      - PASS
-     - 108
-     - 111
+     - 76
+     - 69
    * - ``response_reach``
      - reach
      - 80
      - REACHED
-     - 55
-     - 60
+     - 34
+     - 34
    * - ``response_stage1_reach``
      - reach
      - 40
      - REACHED
-     - 49
-     - 56
+     - 35
+     - 32
    * - ``response_stage2_reach``
      - reach
      - 40
      - REACHED
-     - 39
-     - 46
+     - 32
+     - 27
    * - ``deep_p7_answer``
      - bounded
      - 100
      - PASS
-     - 10
-     - 9
+     - 8
+     - 4
    * - ``fifo_depth3``
      - induction
      - unbounded
      - PASS
-     - 1
+     - 0
      - 0
    * - ``fifo_depth4``
      - induction
      - unbounded
      - PASS
-     - 0
+     - 1
      - 0
    * - ``fifo_depth5``
      - induction
      - unbounded
      - PASS
-     - 1
+     - 0
      - 0
    * - ``fifo_depth1``
      - induction
      - unbounded
      - PASS
-     - 1
+     - 0
      - 0
    * - ``fifo_reach``
      - reach
      - 12
      - REACHED
-     - 0
+     - 1
      - 0
 
 The table below is one run of ``make formal-deep FORMAL_JOBS=2`` on Release
-1.1, whose RTL and deep harness are this state's, with the PHY of the P7 tasks answering a retrain request in any cycle of
+1.1, whose deep harness is this state's and whose RTL differs from this
+state's only in ``tlr_lrsm`` (the gate of ``phy_retrain_req`` and a retry
+success outside the active state), with the PHY of the P7 tasks answering a retrain request in any cycle of
 the request. It took 4,197 s in all. Other proofs, simulations and a layout run
 shared the machine at a load average of 12 to 16 on its 8 cores, so the times
 are longer than on an idle machine. ``deep_p7`` reached its limit of 4,200 s

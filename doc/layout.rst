@@ -319,7 +319,9 @@ The first is the budget of a port to the top's own ports, and the second is
 the point that the unchanged input rows of ``tlr_init`` and ``tlr_csr`` give.
 Every segment of that synthesis has at least 67.7 ps over its synthesized
 delay (``tlr_rrsm`` from ``rx_retry_req`` to ``rrsm_ack_req``). No other
-unit's rows changed, so only ``tlr_lrsm`` was laid out again.
+unit's rows changed, so only ``tlr_lrsm`` was laid out again. The later change
+inside ``tlr_lrsm``, a retry success outside the active state, touches none of
+its ports, and ``make budget`` was not run again after it.
 
 The wire allowance of 60 ps comes from an estimate. The synthesized top is
 about 16,400 um\ :sup:`2` with its macros, so its core is about 200 um across
@@ -378,8 +380,11 @@ laid out again, with two threads, after its retrain repair. The other three
 small units ran one at a time with one thread. ``tlr_lrsm`` was laid out again
 with one thread by ``make pnr UNITS=tlr_lrsm`` after the retrain request was
 gated at the top's port, on the table written with ``--keep``, beside the flat
-top's global routing. The other six units were timed against the table before
-it, whose rows for them are the same. Their summaries record that table's
+top's global routing (362 cells, +30.0 ps WC setup), and once more after its
+retry machine learned to count a success outside the active state, beside
+the proofs and tests of ``.ci/run``. The table gives the second layout. The
+other six units were timed against the table before it, whose rows for them
+are the same. Their summaries record that table's
 CRC, so ``make pnr`` reports them as timed against other constraints until it
 is run again over their build folders, which times them without a new layout.
 
@@ -452,17 +457,17 @@ is run again over their build folders, which times them without a new layout.
      - 2.4
      - Per port
    * - ``tlr_lrsm``
-     - 362
-     - 41
-     - 50%
-     - +30.0
-     - +27.6
-     - +132.2
-     - +25.5
+     - 363
+     - 40
+     - 49%
+     - +39.2
+     - +33.1
+     - +136.1
+     - +26.9
      - 0
      - 0
      - 4
-     - 0.9
+     - 1.2
      - Per port
    * - ``tlr_rrsm``
      - 696
@@ -495,7 +500,9 @@ Flat top
 ~~~~~~~~
 
 The flat ``tlr_top`` was taken to global routing by ``make pnr-top`` with two
-threads, in 48 minutes with a peak of 2.2 GB, on the RTL of this state. It has
+threads, in 48 minutes with a peak of 2.2 GB, on the RTL of this state before
+its retry machine learned to count a success outside the active state, a
+change inside ``tlr_lrsm`` that touches none of its ports. It has
 74,202 standard cells and the four macros, 16,966 um\ :sup:`2` and 42%
 utilization. Of its 74,206 instances, 65,109 carry a unit in their name, the
 four macros among them and the buffers that the flow put on a unit's own nets.

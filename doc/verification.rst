@@ -1170,11 +1170,10 @@ a forging filter counted as a fault: its forged ``phase`` 0 init flit sends end
 A back to init, and B then opens a retry on the flit that A cut short.
 
 These figures were measured with the first form of the twin. With the present
-form, a run of the cases, coverage, corners and quiet lists and of
-``framing_cut`` 52, ``cov_rewind_target_passed`` 509,
-``err_retrain_first_cycle`` 157 and ``soak`` 1014 gave a largest share of 35%
-(``soak`` 1014, 68 of 192 cycles), and every opening came within 69 cycles of
-its count start.
+form, in the ``make test`` run of ``.ci/run`` on this state, every test passed
+the twin, and the largest share was 56% (``soak`` seeds 1001 and 1003, 93 of
+165 and 88 of 156 cycles). ``c_quiet_late_retry`` was hit 1,954 times, in 76
+of the 144 top-level tests.
 
 Random soak
 -----------
@@ -1356,10 +1355,10 @@ damaged exactly five copies, and failed because end B did not retrain.
 The recovery figures of seeds with a channel longer than 64 cycles are above
 168 cycles, as two channel delays plus 40 cycles allow, and are not checked
 against the target. The table is from the ``make test`` stage of the
-``.ci/run`` run of this state. Six seeds answered a retrain in the request's
-first cycle, and seven in its second. The seeds at 64 cycles each way and
-``soak_fill`` recovered from 565 single errors in at most 163 cycles (seed
-2002).
+``.ci/run`` run of Release 1.2. Six seeds answered a retrain in the request's
+first cycle, and seven in its second. In the ``.ci/run`` run of this state,
+the seeds at 64 cycles each way and ``soak_fill`` recovered from 581 single
+errors in at most 163 cycles (``soak_fill`` seed 2002).
 
 Quiet-channel stress
 --------------------
@@ -1978,16 +1977,17 @@ report prints them beside the hits of its own run.
    * - ``c_quiet_late_retry``
      - ``tlr_pair_props_sva``
      - A retry opening in a quiet stretch past a quarter of its settle time
-     - -
-     - ``framing_cut`` (52), ``err_retrain_first_cycle`` (157), ``soak`` (1014)
+     - 1,954
+     - ``soak`` (1001, 1003) and 74 other tests
    * - ``c_retrain_first_cycle``
      - ``tlr_pair_cover``
      - A retrain request answered in the cycle in which it rises
      - 14
      - ``err_retrain_first_cycle`` (4 in each seed) and seven ``soak`` seeds
 
-The hits of ``c_p7_through_retrain`` and ``c_retrain_first_cycle`` are those of
-the ``.ci/run`` of this state. The other rows are from the ``.ci/run`` of the
+The hits of ``c_quiet_late_retry`` are those of the ``.ci/run`` of this state,
+and those of ``c_p7_through_retrain`` and ``c_retrain_first_cycle`` of the
+``.ci/run`` of Release 1.2. The other rows are from the ``.ci/run`` of the
 state before the soak drew its retrain answer delays, which changed the
 stimulus of every soak seed, so some of their counts differ now. Every point
 was hit in both runs. The tests named for ``c_p7_through_retrain`` come from a
@@ -2045,13 +2045,9 @@ matches no point, and on an excluded point that was hit.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` in one run of ``.ci/run``
-on this repository: 134 top-level test runs and six runs of the replay buffer
-bench, with the one exclusion above.
-After ``phy_retrain_req`` was gated at the top port, ``make test coverage``
-with three test jobs ran all 135 top-level tests, and every one passed (1,101 s
-in all). It gave the same line and branch figures, and all 89 cover points were
-hit.
+The figures below were measured by ``make coverage`` in the run of
+``.ci/run`` on this state: 144 top-level test runs, every one passed, and six
+runs of the replay buffer bench, with the one exclusion above.
 
 .. list-table::
    :header-rows: 1
@@ -2108,7 +2104,7 @@ hit.
      - 312 of 312
      - 100.0%
 
-All 89 cover points of that run were hit, including the five of the
+All 90 cover points of that run were hit, including the five of the
 single-cycle corner tests (``c_request_at_activate``,
 ``c_inject_write_at_clear``, ``c_ecc_write_at_clear``, ``c_events_together``
 and ``c_fatal_causes_together``) and ``c_request_across_wrap``.

@@ -69,7 +69,7 @@ software the counters, logs, interrupt and error injection.
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv`, each row applied to a copy and run against its simulation test or SymbiYosys task, `MUTANT_JOBS` rows at a time, each copy built from the object cache of `make test`, with the proof of every row listed as equivalent run beside its test |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of `tlr_top` by the stock flow and slow-corner timing before placement (outside CI) |
-| `make budget` | Port budgets of every unit in `syn/unit_budget.tcl`, from the synthesized `tlr_top` with its units kept (outside CI, `doc/layout.rst`) |
+| `make budget` | Port budgets of every unit in `syn/unit_budget.tcl`, from the synthesized `tlr_top` with its units kept, or with `BUDGET_OPTIONS='--keep ...'` only the rows of new or renewed ports (outside CI, `doc/layout.rst`) |
 | `make pnr` | Layout of each of the seven units of `tlr_top` by the stock OpenROAD flow on ASAP7, and the sign-off table of all seven (outside CI, `doc/layout.rst`) |
 | `make pnr-top` | The flat `tlr_top` to global routing, timed from its global routes, with the delay of every net between units (outside CI, `doc/layout.rst`) |
 | `make gls` | Gate-level checks of the `make synth` netlist (outside CI) |
@@ -82,11 +82,11 @@ lines under its own name, reports its own result and duration, and fails CI if
 it fails. A mutant is built with the flags and object cache of `make test`, so
 it compiles again only the generated files that its changed line touches.
 One run of `.ci/run` on a clean clone of this state with an empty HOME, on
-the 8-core machine, passed in 1,292 s after 5 s of package installation (lint
-and elab 6 s, testbench build 247 s, then formal 1,286 s, test and coverage
-659 s and mutants 1,021 s side by side). Another helper's soak runs shared the
-machine for its first minutes. The requirements' limit for CI is half an
-hour.
+the 8-core machine, passed in 931 s after 3 s of package installation (lint
+and elab 5 s, testbench build 166 s, then formal 702 s, test and coverage
+754 s and mutants 760 s side by side). The gate-level checks of `make gls`
+shared the machine for its first minutes. The requirements' limit for CI is
+half an hour.
 
 `make elab`, `make synth`, `make budget`, `make pnr`, `make pnr-top`,
 `make gls` and the equivalence proofs of `make mutants` read the flow and its
@@ -107,31 +107,31 @@ fails a test that misses one.
 | First beat on `s_tx` to first beat on `m_phy_tx`, error-free | at most 2 cycles | 2 cycles | `make test` (`full_rate`) |
 | Last received beat to first beat on `m_rx` | at most 3 cycles | 3 cycles | `make test` (every test) |
 | Offered PHY flit slots filled by a delivered protocol flit, per direction, error-free | at least 99% | 100.00% each way (2,600 slots) | `make test` (`full_rate`) |
-| The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.46% A to B and 96.02% B to A (103,477 slots each way); 96.71% and 96.04% with random PHY stalls | `make test` (`soak_fill`) |
-| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 163 cycles worst over 565 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
+| The same at one flit error in 1,000 each way, 100,000 flits each way | at least 93% | 96.09% A to B and 96.49% B to A (103,453 slots each way); 96.85% and 96.17% with random PHY stalls | `make test` (`soak_fill`) |
+| Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 163 cycles worst over 581 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
 | The same with both directions failing at once | at most 168 cycles | 160 cycles worst (26 samples in each of two seeds) | `make test` (`err_both_directions`) |
 | Random soak, 20 seeds of 20,000 to 24,000 flits each way with their own delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
-| Top-level and unit tests | every test passes | 134 of 135 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds. `rst_during_retrain` fails, listed as a known issue | `make test` |
+| Quiet-channel stress, 9 seeds of fault bursts and long quiet stretches at `RETRY_TIMEOUT` 1 to 32 | every flit delivered once, in order and intact, and no retry opening past the quiet-channel twin's settle time | 9 of 9 seeds pass; the twin's largest share of its settle time over the whole suite is 56% | `make test` (`quiet_soak`) |
+| Top-level and unit tests | every test passes | 144 of 144 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds. No test is listed as a known issue | `make test` |
 | Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (646 of 646 lines) | `make coverage` |
 | Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (312 of 312 arms) | `make coverage` |
-| Cover points of the test plan | all hit | 89 of 89 | `make coverage` |
-| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 26 of 26 tasks pass in 1,286 s on two jobs: P1 proved by induction in each direction (marked flit) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the invariants of the two-part P7 proof proved by induction (`mark_control`), its two response stages bounded at 48 cycles from any state that meets them (`response_stage1`, 267 s, and `response_stage2`, 398 s), the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), the replay FIFO's order proved by induction at depths 1, 3, 4 and 5, and nine witness tasks reached, three of them the response part of P7 from its hardest starts | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 1,021 s. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
-| Deep proofs | every task passes | On Release 1.1, whose RTL and deep harness are this state's, 6 of 7 tasks pass in 4,197 s on two jobs, with the PHY answering a retrain request in any cycle of the request: P1 bounded at 60 cycles with both packers and faults from reset (`deep_bmc`, 705 s), witnesses of a delivery after a wrap, of a retry across one and of a flit delivered across a retrain, one lost flit costing no retrain with `RETRY_TIMEOUT` 8 (`deep_p7_single`), and P7 at depth 184 for a burst up to a retrain (`deep_p7_burst`, 2,030 s). `deep_p7`, P7 at depth 212, reached its limit of 4,200 s at step 75, so it fails | `make formal-deep` |
-| Cells after synthesis, ASAP7 | none set | 65,388 (65,384 standard cells, 4 macros) | `make synth` |
-| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +246.0 ps | `make synth` |
+| Cover points of the test plan | all hit | 90 of 90 | `make coverage` |
+| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 26 of 26 tasks pass in 702 s on two jobs: P1 proved by induction in each direction (marked flit) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the invariants of the two-part P7 proof proved by induction (`mark_control`), its two response stages bounded at 48 cycles from any state that meets them (`response_stage1`, 171 s, and `response_stage2`, 229 s), the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), the replay FIFO's order proved by induction at depths 1, 3, 4 and 5, and nine witness tasks reached, three of them the response part of P7 from its hardest starts | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 760 s. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
+| Deep proofs | every task passes | On Release 1.1, whose deep harness is this state's and whose RTL differs only in `tlr_lrsm`, 6 of 7 tasks pass in 4,197 s on two jobs, with the PHY answering a retrain request in any cycle of the request: P1 bounded at 60 cycles with both packers and faults from reset (`deep_bmc`, 705 s), witnesses of a delivery after a wrap, of a retry across one and of a flit delivered across a retrain, one lost flit costing no retrain with `RETRY_TIMEOUT` 8 (`deep_p7_single`), and P7 at depth 184 for a burst up to a retrain (`deep_p7_burst`, 2,030 s). `deep_p7`, P7 at depth 212, reached its limit of 4,200 s at step 75, so it fails | `make formal-deep` |
+| Cells after synthesis, ASAP7 | none set | 64,705 (64,701 standard cells, 4 macros) | `make synth` |
+| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +249.4 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
-| `err_random` (seed 101) and `err_ecc_single` (seed 152) on the synthesized netlist | pass | pass (18,814 and 1,724 cycles) | `make gls` |
+| `err_random` (seed 101) and `err_ecc_single` (seed 152) on the synthesized netlist | pass | pass (18,365 and 1,716 cycles) | `make gls` |
 | Message model and escalation run | pass | pass (3.6 million and 1.6 million states, 182 s and 91 s) | `make model` |
 | Pipeline model | pass | pass (0.19 million states, 65 s) | `make model` |
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
 come from the run of `.ci/run` described above, on this state. `make synth`
-and `make gls` ran on the RTL of Release 1.1, which is this state's, and
-`make gls` passed again on that netlist with this state's testbench before its
-last reference model change (18,365 and 1,716 cycles). `make formal-deep` ran
-as a whole on the RTL and deep harness of Release 1.1, beside a layout run and other
-proofs at a load average of 12 to 16. Its
+and `make gls` ran on the RTL of this state, `make gls` with the testbench
+before the reference model's acknowledge check joined it. `make formal-deep` was not run on this state. It
+ran as a whole on the RTL and deep harness of Release 1.1, beside a layout run
+and other proofs at a load average of 12 to 16. Its
 script stopped before printing its table, because the script file was edited
 while it ran, so the figures come from the result file of each task. All three
 models were run with `MODEL_TIME_LIMIT=1200`, on a machine with little else
@@ -150,7 +150,7 @@ FIFO's index wrap, adds seven generic gates before ABC. The same flow with
 every module kept (`SYNTH_HIERARCHICAL=1` and `SYNTH_MINIMUM_KEEP_SIZE=0` on
 the stock synthesis step) gives the same count for every unit of both
 releases, except `tlr_fifo`, which is 4 cells smaller in Release 1.1 (10,685
-against 10,689).
+against 10,689). This state, whose only RTL changes are in `tlr_lrsm`, gives 64,705.
 
 ## Layout
 
@@ -178,34 +178,46 @@ table (`scripts/pnr_table.py`).
 | `tlr_rbuf` | 23,344 and 4 macros | 9,148 | 36% | +14.1 | +30.5 | +120.8 | +22.4 | 0 | 0 | met | per port |
 | `tlr_tx` | 15,373 | 2,299 | 43% | +10.4 | +34.5 | +127.4 | +23.9 | 0 | 0 | met | per port |
 | `tlr_csr` | 2,905 | 368 | 42% | +79.3 | +61.6 | +147.3 | +41.3 | 0 | 0 | met | per port |
-| `tlr_lrsm` | 351 | 39 | 49% | +32.8 | +31.6 | +133.6 | +26.5 | 0 | 0 | met | per port |
+| `tlr_lrsm` | 363 | 40 | 49% | +39.2 | +33.1 | +136.1 | +26.9 | 0 | 0 | met | per port |
 | `tlr_rrsm` | 696 | 76 | 44% | +23.1 | +43.4 | +110.6 | +31.6 | 0 | 0 | met | per port |
 | `tlr_init` | 629 | 71 | 44% | +136.6 | +42.1 | +231.9 | +30.4 | 0 | 0 | met | per port |
 
-Every unit was laid out on the RTL of this state and on the committed budget
-table, and the corner script timed every row against that table
-(`scripts/pnr_table.py` prints the table and its verdict). `tlr_rbuf` was laid
-out again on this state by `make pnr UNITS=tlr_rbuf` (112 minutes, 11.3 GB,
-five threads), after the replay FIFO's indices learned to wrap at its depth.
-The other six rows come from the `make pnr` run of Release 1.0, whose RTL of
-those units has not changed since. The table script passes only with all seven
-units in one build folder, so `make pnr` as a whole was not run on this state.
-The budget table was derived by `make budget` before the retrain exit repair
-in `tlr_init`. A `make budget` on the RTL of Release 1.0 differed from it only
-by the run-to-run variation of the top's synthesis, and its segment delays left
-every segment of the committed table at least 67.7 ps, more than the 50 ps
-margin (see `doc/layout.rst`). `make budget` was not run on this state.
+Every unit was laid out on the RTL of this state and on budget rows that are
+those of the committed table, and the corner script timed every row against
+its table (`scripts/pnr_table.py` prints the table and its verdict).
+`tlr_lrsm` was laid out again on this state by `make pnr UNITS=tlr_lrsm`
+(4 minutes of flow steps, 1.2 GB, one thread), after `phy_retrain_req` was
+gated with `rst_n` at the top's port and the retry machine learned to count a
+success outside the active state. A layout with the gate alone met as well
+(+30.0 ps WC setup), and its worst path ran from `rx_lost` to `lrsm_req`, not
+through the retrain request. `tlr_rbuf` was laid out by
+`make pnr UNITS=tlr_rbuf` on Release 1.1 (112 minutes, 11.3 GB, five threads),
+and the other five rows come from the `make pnr` run of Release 1.0, whose RTL
+of those units has not changed since. The table script passes only with all
+seven units timed against one table in one build folder, so `make pnr` as a
+whole was not run on this state.
 
-The flat `tlr_top`, taken to global routing by `make pnr-top` on the RTL
-before the end learned to leave the retrain state on an answer in the
-request's first cycle (71,906 cells and the four macros, 49 minutes and 2.1 GB
-with two threads), has +103.8 ps setup and +21.0 ps hold at WC and +454.6 ps
-and +18.7 ps at BC, timed from its global routes, not from a routed layout.
-Its worst setup path between units runs from the `rst_n` input through
-`tlr_rx` and `tlr_rrsm` into `tlr_tx`, and the worst one that a register
-launches has +272.3 ps at WC (from `wr_ptr` of `tlr_rbuf`). The crossings
-between units on these paths take at most 8.7 ps, but 1,047 crossings on 506
-of the 1,219 nets between units take more than 60 ps (see Known issues).
+The committed budget table was written by `make budget
+BUDGET_OPTIONS='--keep --renew tlr_lrsm,output,phy_retrain_req'`, which keeps
+the points of the table before it and derives only the rows of new or renewed
+ports (see `doc/layout.rst`). It ran on the RTL of this state before the
+change of design review row C7, which touches no port of `tlr_lrsm`. It kept 98 of the 100 nets and changed
+two rows: the gated `phy_retrain_req` of `tlr_lrsm` now has the 562.5 ps of a
+top port instead of 1,290.2 ps, and the new `retrain_req` output, which feeds
+`tlr_init` and `tlr_csr`, has the 1,290.2 ps that their unchanged input rows
+give. Every segment of that synthesis has at least 67.7 ps over its
+synthesized delay, more than the 50 ps margin.
+
+The flat `tlr_top`, taken to global routing by `make pnr-top` on the RTL of
+this state before the change of design review row C7 (74,202 cells and the four macros, 48 minutes and 2.2 GB with two threads),
+has +91.6 ps setup and +42.8 ps hold at WC and +419.2 ps and +19.8 ps at BC,
+timed from its global routes, not from a routed layout. Its worst setup path
+between units runs from the `rst_n` input through `tlr_rx` and `tlr_rrsm`
+into `tlr_tx`, and the worst one that a register launches has +336.6 ps at WC
+(from `ack_ptr` of `tlr_rbuf`). The crossings between units on these paths
+take at most 8.2 ps, and the new `retrain_req` net reaches `tlr_init` in
+3.8 ps and `tlr_csr` in 11.7 ps, but 1,040 crossings on 496 of the 1,219 nets
+between units take more than 60 ps (see Known issues).
 
 ## Known issues
 
@@ -226,46 +238,74 @@ not done.
   where n is two more than the number of times the retries close on an
   in-order flit other than the awaited delivery, and no proof bounds that
   number. With no such success the chain gives 4,512 cycles, not the 100 of
-  P7. The single response check of depth 110 failed at step 101 in five runs,
-  and its last start state was not classified (see `doc/formal.rst`).
+  P7. Two attempts to bound the retry openings on a quiet channel did not
+  close it. A check that no retry opens after 32 quiet cycles fails on an init
+  timeout after a late retrain of the peer, and one of openings on a receive
+  verdict fails at 32 cycles from the start (a flit cut by a retrain) and at
+  32 cycles after both ends are last active (a flit lost before the quiet
+  period and found late). At 56 cycles after both ends are last active it
+  passed every step up to 56 and was stopped undecided in step 57 after
+  2,308 s. Even a pass leaves the chain unbounded, because periods with both
+  ends active can follow one another, and a success clears the retrain count.
+  A retry machine that reopens on every in-order idle flit, a deliberate test
+  bug on a copy, passes `mark_control` and both stages, and only the undecided
+  56-cycle check fails on it. The quiet-age checks ran before the retry
+  machine learned to count a success outside the active state (design review
+  row C7), and were not run again. The specification now says that its
+  response bound is checked in simulation only. The single response check of depth 110
+  failed at step 101 in five runs, and its last start state was not
+  classified (see `doc/formal.rst`).
   `deep_p7`, from reset with faults of every kind, reached step 75 of 212 in
   its 4,200 s, so `make formal-deep` fails as a whole. Interpolation and
   `abc pdr` ended undecided. `deep_p7_burst` passes at depth 184 for one fault
   pattern. No full proof reaches a sequence wrap, which needs about 111 cycles
   for the first and 175 for two. Wraps, and a retry across a wrap, are shown
   only by the reach tasks `mark_reach`, `deep_wrap` and `deep_retry`.
-- `phy_retrain_req` stays high in the first cycle of a reset by `rst_n` when a
-  retrain request was standing, although the specification holds it low while
-  `rst_n` is low, because the request comes straight from its register.
-  `rst_during_retrain` shows it and is listed in `dv/tests/known_issues.list`.
-  Gating the request with `rst_n` in `tlr_lrsm` passes that test, but
-  `make pnr UNITS=tlr_lrsm` then missed setup by 48.1 ps at WC and 10.9 ps at
-  BC (362 cells, 4 minutes), because the committed budget of that port leaves
-  22 ps after the budget of `rst_n`. `make budget` on that RTL wrote a table
-  against which `tlr_lrsm` met every target (+40.9 ps WC setup), but the
-  table moves 145 budgets of all seven units, so the repair needs all seven
-  layouts again, which were not run. `make synth` and `make gls` passed on
-  that RTL (64,570 cells, +227.3 ps). The RTL keeps its Release 1.1 form.
 - The reference model lets a retry request trail the expected number by the
   deliveries since the previous flit started, plus one, because a PHY stall
-  can hold a request that was stamped at its boundary. No deliberate test bug
-  was run to show that the wider check still catches a request stamped from a
-  stale number.
+  can hold a request that was stamped at its boundary. It also fails a request
+  whose number is not 1 to `WINDOW` + 1 after the last acknowledge its end
+  sent. Two deliberate test bugs, each applied to a copy, stamp the request
+  from a stale number: the model catches the one stamped from the number at
+  activation in all 14 runs tried (before the acknowledge check joined), and
+  the one stamped from the number of two flit boundaries earlier in all 14,
+  11 of them only through the acknowledge check. A request stamped one flit
+  boundary early cannot be told from one held by a PHY stall, and no test bug
+  was run for it. The upper bound of `WINDOW` + 1 is reasoned from the window
+  rule, not given by the specification.
 - The simulation twin of P7, `a_p7_response`, checks a loose bound. At the
   suite's settings the formula of the specification gives 21,000 to 25,000
   cycles, most of it four `INIT_TIMEOUT` periods, so a recovery that is slow
   but ends within it is not flagged. The longest wait seen in `make test` was
   2.8% of its bound. Under continuous random errors every fault restarts the
   count, so in `err_random` and the soak it checks only the quiet stretches.
-- The 60 ps wire allowance of the port budgets does not hold for 506 of the
+- The quiet-channel twin `a_quiet_no_retry` checks that no retry opens more
+  than the two channel delays, the stall cycles and 64 cycles after the later
+  of the last fault and the last cycle in which an end was out of the active
+  state. Counted from the last fault alone, the property does not hold:
+  a retrain that starts inside the quiet period sends the active peer back to
+  init, the peer cuts the flit it is sending, and the first end opens a retry
+  on the cut flit, 280 cycles into a stretch against a settle time of 128 in
+  `quiet_soak` 7008 and up to 744 cycles in the probe behind
+  `tests_quiet.list`. Every step follows the specification, and no stretch
+  had openings that kept recurring, but the proofs do not bound these
+  openings (see the P7 item).
+- A `RETRY_TIMEOUT` shorter than the round trip of a request and its replay
+  can turn one lost flit on a quiet channel into two retrains and a fatal
+  error, as the escalation rules require. `quiet_soak` saw it with 1, 2 and 4
+  at every channel delay tried, with 8 at one-way delays of 76 cycles and
+  more, and with 16 at drawn delays up to 200. The specification allows any
+  value but 0 and now advises at least the round trip.
+- The 60 ps wire allowance of the port budgets does not hold for 496 of the
   1,219 nets between units in the flat `tlr_top` taken to global routing:
-  1,047 crossings take more than 60 ps, the longest 295.8 ps. 915 of them are
+  1,040 crossings take more than 60 ps. In the run before, with 1,047 such
+  crossings, the longest took 295.8 ps and 915 of them were
   the write data from `tlr_tx` into `tlr_rbuf`, whose fan-out to the SRAM and
   the check-bit encoders the flow buffers on the top-level net, and the rest
   are control nets with many loads (`ack_ptr` from `tlr_rbuf` up to 120.9 ps).
-  Every path through them has at least +277.5 ps of setup slack in the flat
-  top, so no path fails, but the composition of the unit budgets does not
-  cover these nets. A budget that counts the fan-out buffers of a net has not
+  Every path through them has at least +280.9 ps of setup slack in the flat
+  top of this state, so no path fails, but the composition of the unit
+  budgets does not cover these nets. A budget that counts the fan-out buffers of a net has not
   been tried.
 - The flat `tlr_top` is timed only from its global routes. Its detailed routing
   needs more than the 20 GB a layout may take (an earlier run, synthesized flat,
@@ -336,41 +376,64 @@ not done.
 - The message model takes 182 s in `make model` on an idle machine, but took
   320 s on a machine shared with three layouts, more than the script's default
   limit of 300 s. On a busy machine it needs `MODEL_TIME_LIMIT` above 300.
-- The committed budget table was derived before the retrain exit repair of
-  `tlr_init`. Its segment margins on the RTL of Release 1.0 were checked by
-  hand with the functions of `scripts/budget.py`, and `make budget` was not run
-  after the replay FIFO's index wrap. `tlr_rbuf` meets the committed table.
-- `make pnr` as a whole was not run on this state. `tlr_rbuf`, the only unit
-  whose RTL changed, was laid out again, and the other six rows of the layout
-  table are from Release 1.0. `make pnr-top` was not run again.
+- The committed budget table keeps the points of a table derived before the
+  retrain exit repair of `tlr_init`. `make budget` with `--keep`, on this
+  state's RTL before the change of row C7, kept 98 of its 100 nets, changed
+  only the two retrain request rows of `tlr_lrsm`, and found every segment of
+  that synthesis at least 67.7 ps over its synthesized delay. It was not run
+  again after that change.
+- `phy_retrain_req` in the cycles of a reset is checked only by the reset
+  check of the testbench, which runs in every test, and by no assertion of a
+  bound checker.
+- With `--keep`, `make budget` lists kept nets that sit on a top output's
+  bound with +0.0 ps among its tightest nets. The list is for information, and
+  the segment check still enforces every margin.
+- `make pnr` as a whole was not run on this state. `tlr_lrsm` was laid out
+  again on the new table, `tlr_rbuf` on Release 1.1, and the other five rows
+  of the layout table are from Release 1.0. Those six units have the same
+  budget rows and RTL as when they were laid out, but their summaries record
+  the earlier table's checksum, so `make pnr` reports them as timed against
+  other constraints until it times them again.
 - The FIFO order proofs use 8-bit words, and the order of the replay FIFO's
   words has no assertion of its own in simulation. P1 at the far end checks it.
 
 ## Release
 
-This state is Release 1.2. Its RTL is that of Release 1.1. It differs in its
-verification: the response half of the P7 proof as two stages of 48 cycles
-from any state that meets the invariants, with the invariants that answered
-their counterexamples, a PHY model that answers no retrain request of an end
-in reset, a shared retrain-forcing task, a cover table that `make coverage`
-checks against the checkers, the test `rst_during_retrain` (a listed known
-issue), and a reference model that allows a retry request stamped before a PHY
-stall. Every check below passed on the state named beside it, apart from the
-listed known issues, and the tests, the models and the proofs know of no data
-corruption or hang.
+This state is Release 1.3. Its RTL differs from Release 1.2 in `tlr_lrsm`
+alone. The unit gates `phy_retrain_req` with `rst_n` at the top's port, so the
+request is low in every cycle of a reset, and gives `tlr_init` and `tlr_csr`
+the request's flop on a port of its own (design review row C6).
+`rst_during_retrain` passes and has left the known issues. The retry machine
+also counts a success outside the active state, so the delivery of the awaited
+flit in the first cycle of a retrain ends the retry, as the specification
+says, instead of leaving it open with the retrain counted (row C7, found by
+`quiet_soak` 6002). `make budget` can keep the committed budget points and
+derive only the rows of new or renewed ports, and the committed table was
+written that way. The proofs gained the
+invariants `i_rx_order`, `i_head_src` and the header stamps of
+`tlr_fv_mark_stamp`, and the quiet-age checks of the P7 work, which run by hand
+only. The testbench gained the quiet-channel twin `a_quiet_no_retry`, the
+stress test `quiet_soak` (`tests_quiet.list`), a retry machine checker that
+expects a success in any state but after a fatal declaration, and a reset
+check that names the outputs it finds high. The specification now advises a
+`RETRY_TIMEOUT` of at least the round trip and says that its response bound is
+checked in simulation only. Every check below passed on the state named beside
+it, apart from the listed known issues, and the tests, the models and the
+proofs know of no data corruption or hang.
 
 | Check | Command | Result | State it ran on |
 | --- | --- | --- | --- |
-| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 1,292 s | this state |
-| Unit layouts, every net routed, no DRC violation, no negative slack at WC and BC | `make pnr UNITS=tlr_rbuf` | `tlr_rbuf` meets every target | RTL of Release 1.1, the same as this state's, committed budget table |
-| The same for the six other units | `make pnr` | 6 of 6 meet every target | RTL of Release 1.0, unchanged in those units |
-| Synthesis of the full-size design | `make synth` | 65,388 cells, +246.0 ps | RTL of Release 1.1, the same as this state's |
-| Netlist from unknown state and two tests at gate level | `make gls` | pass | netlist of `make synth` of Release 1.1 |
+| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 931 s | this state |
+| Port budgets, keeping the committed points | `make budget BUDGET_OPTIONS='--keep --renew tlr_lrsm,output,phy_retrain_req'` | 2 rows changed, every segment at least 67.7 ps over its synthesized delay | RTL of this state before the change of row C7 |
+| Unit layout of `tlr_lrsm`, every net routed, no DRC violation, no negative slack at WC and BC | `make pnr UNITS=tlr_lrsm` | meets every target | RTL of this state, committed budget table |
+| The same for `tlr_rbuf` | `make pnr UNITS=tlr_rbuf` | meets every target | RTL of Release 1.1, the same in that unit, same budget rows |
+| The same for the five other units | `make pnr` | 5 of 5 meet every target | RTL of Release 1.0, unchanged in those units, same budget rows |
+| Synthesis of the full-size design | `make synth` | 64,705 cells, +249.4 ps | RTL of this state |
+| Netlist from unknown state and two tests at gate level | `make gls` | pass | netlist of `make synth` of this state |
 | Murphi models | `make model` | pass | models of this state, unchanged since Release 1.0 |
-| Flat top from global routes | `make pnr-top` | met at WC and BC, 506 nets over the wire allowance | RTL before the retrain exit repair |
-| Deep proofs | `make formal-deep` | 6 of 7 tasks pass, `deep_p7` stopped at step 75 | RTL and deep harness of Release 1.1, the same as this state's |
+| Flat top from global routes | `make pnr-top` | met at WC and BC, 496 nets over the wire allowance | RTL of this state before the change of row C7 |
+| Deep proofs | `make formal-deep` | 6 of 7 tasks pass, `deep_p7` stopped at step 75 | RTL of Release 1.1, which differs from this state's only in `tlr_lrsm`, and the deep harness of this state |
 
 The known issues above remain. Deadlock freedom (P7) is not proven, the flat
 top is neither routed nor within the wire allowance on every net between
-units, `phy_retrain_req` can stay high in the first cycle of a reset, and the
-other items are listed with their reasons.
+units, and the other items are listed with their reasons.
