@@ -192,6 +192,23 @@ module tlr_tb_channel #(
     retype_count = count;
   endtask
 
+  // Set the random damage rates
+  function automatic void set_rates(int error, int burst, int dropped);
+    error_ppm = error;
+    burst_ppm = burst;
+    drop_ppm  = dropped;
+  endfunction
+
+  // Withdraw every random and directed damage
+  task automatic cancel_damage();
+    set_rates(0, 0, 0);
+    cancel_seq_requests();
+    corrupt_next(-1, 0);
+    drop_next(-1, 0);
+    cut_seq(-1, 1);
+    retype_count = 0;
+  endtask
+
   function automatic bit chance(int ppm);
     return !quiet && ppm > 0 && $urandom_range(999_999) < ppm;
   endfunction

@@ -222,7 +222,6 @@ task automatic test_soak();
   expect_healthy("soak");
 endtask
 
-
 // Quiet stretch stress: fault bursts of every channel kind, each followed by a long quiet stretch
 int quiet_timeouts[6] = '{1, 2, 4, 8, 16, 512};
 
@@ -233,15 +232,8 @@ endfunction
 
 // Set one channel's random damage rates
 function automatic void quiet_rates(bit b_to_a, int error_ppm, int burst_ppm, int drop_ppm);
-  if (b_to_a) begin
-    u_chan_ba.error_ppm = error_ppm;
-    u_chan_ba.burst_ppm = burst_ppm;
-    u_chan_ba.drop_ppm  = drop_ppm;
-  end else begin
-    u_chan_ab.error_ppm = error_ppm;
-    u_chan_ab.burst_ppm = burst_ppm;
-    u_chan_ab.drop_ppm  = drop_ppm;
-  end
+  if (b_to_a) u_chan_ba.set_rates(error_ppm, burst_ppm, drop_ppm);
+  else u_chan_ab.set_rates(error_ppm, burst_ppm, drop_ppm);
 endfunction
 
 // Ask one channel for directed damage of a drawn kind
@@ -272,20 +264,8 @@ endtask
 
 // Withdraw every damage request of one channel
 task automatic quiet_cancel(input bit b_to_a);
-  quiet_rates(b_to_a, 0, 0, 0);
-  if (b_to_a) begin
-    u_chan_ba.cancel_seq_requests();
-    u_chan_ba.corrupt_next(-1, 0);
-    u_chan_ba.drop_next(-1, 0);
-    u_chan_ba.cut_seq(-1, 1);
-    u_chan_ba.retype_count = 0;
-  end else begin
-    u_chan_ab.cancel_seq_requests();
-    u_chan_ab.corrupt_next(-1, 0);
-    u_chan_ab.drop_next(-1, 0);
-    u_chan_ab.cut_seq(-1, 1);
-    u_chan_ab.retype_count = 0;
-  end
+  if (b_to_a) u_chan_ba.cancel_damage();
+  else u_chan_ab.cancel_damage();
 endtask
 
 // Tell whether an end is fatal. The synthesized netlist keeps no state names,
