@@ -759,8 +759,8 @@ on an otherwise quiet machine, with ``mark_control`` in 81 s,
 ``response_open_active32`` still fails at step 33 (105 s). In the ``.ci/run``
 run of this state, whose retry machine also counts a success outside the
 active state (design review row C7, found in simulation), ``mark_control``
-passed in 76 s, ``response_stage1`` in 171 s, ``response_stage2`` in 229 s
-and the three reach tasks in 34 s, 35 s and 32 s. The quiet-age tasks were
+passed in 76 s, ``response_stage1`` in 133 s, ``response_stage2`` in 194 s
+and the three reach tasks in 37 s, 32 s and 26 s. The quiet-age tasks were
 not run again on that RTL.
 
 ``mark_control``, the two stages and the three reach tasks run in CI.
@@ -1041,7 +1041,7 @@ Results
 -------
 
 The table below is the ``make formal`` stage of the run of ``.ci/run`` on
-this state, on two jobs beside the tests and the mutants, which took 702 s in
+this state, on two jobs beside the tests and the mutants, which took 627 s in
 all. The times are longer than on an idle machine and vary from run to run.
 The FIFO tasks take about a second each, and their processor time rounds to
 zero. Each ``.sby`` file holds the time limit of its tasks: 900 s, 1,200 s for
@@ -1061,62 +1061,62 @@ induction tasks of the marked-flit harness.
      - bounded
      - 50
      - PASS
-     - 229
-     - 202
+     - 194
+     - 193
    * - ``response_stage1``
      - bounded
      - 50
      - PASS
-     - 171
-     - 154
+     - 133
+     - 137
    * - ``mark_reach``
      - reach
      - 128
      - REACHED
-     - 212
-     - 178
+     - 202
+     - 180
    * - ``quiet_bmc``
      - bounded
      - 85
      - PASS
-     - 214
-     - 175
+     - 203
+     - 177
    * - ``quiet_reach``
      - reach
      - 85
      - REACHED
      - 13
-     - 10
+     - 9
    * - ``rbuf_prove``
      - induction
      - unbounded
      - PASS
-     - 2
+     - 1
      - 1
    * - ``end_window``
      - induction
      - unbounded
      - PASS
-     - 58
-     - 49
+     - 35
+     - 31
    * - ``end_retry``
      - bounded
      - 40
      - PASS
-     - 32
-     - 27
+     - 33
+     - 28
    * - ``end_reach``
      - reach
      - 40
      - REACHED
-     - 19
+     - 20
      - 17
    * - ``rx_bmc``
      - bounded
      - 24
      - PASS
-     - 22
-     - 16
+     - 21
+     - 18
    * - ``rx_reach``
      - reach
      - 24
@@ -1127,61 +1127,61 @@ induction tasks of the marked-flit harness.
      - bounded
      - 36
      - PASS
-     - 56
-     - 51
+     - 49
+     - 47
    * - ``pair_reach``
      - reach
      - 36
      - REACHED
-     - 48
-     - 47
+     - 40
+     - 39
    * - ``pair_recovery``
      - reach
      - 40
      - REACHED
-     - 60
-     - 55
+     - 57
+     - 49
    * - ``mark_prove``
      - induction
      - unbounded
      - PASS
-     - 32
-     - 28
+     - 24
+     - 20
    * - ``mark_prove_ba``
      - induction
      - unbounded
      - PASS
-     - 39
-     - 34
+     - 30
+     - 27
    * - ``mark_control``
      - induction
      - unbounded
      - PASS
      - 76
-     - 69
+     - 68
    * - ``response_reach``
      - reach
      - 80
      - REACHED
-     - 34
+     - 37
      - 34
    * - ``response_stage1_reach``
      - reach
      - 40
      - REACHED
-     - 35
      - 32
+     - 29
    * - ``response_stage2_reach``
      - reach
      - 40
      - REACHED
-     - 32
-     - 27
+     - 26
+     - 26
    * - ``deep_p7_answer``
      - bounded
      - 100
      - PASS
-     - 8
+     - 6
      - 4
    * - ``fifo_depth3``
      - induction
@@ -1205,7 +1205,7 @@ induction tasks of the marked-flit harness.
      - induction
      - unbounded
      - PASS
-     - 0
+     - 1
      - 0
    * - ``fifo_reach``
      - reach

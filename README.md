@@ -82,10 +82,11 @@ lines under its own name, reports its own result and duration, and fails CI if
 it fails. A mutant is built with the flags and object cache of `make test`, so
 it compiles again only the generated files that its changed line touches.
 One run of `.ci/run` on a clean clone of this state with an empty HOME, on
-the 8-core machine, passed in 931 s after 3 s of package installation (lint
-and elab 5 s, testbench build 166 s, then formal 702 s, test and coverage
-754 s and mutants 760 s side by side). The gate-level checks of `make gls`
-shared the machine for its first minutes. The requirements' limit for CI is
+the 8-core machine, passed in 859 s after 1 s of package installation (lint
+and elab 3 s, testbench build 128 s, then formal 627 s, test and coverage
+728 s and mutants 715 s side by side). An earlier run on the code of this state
+before its last test clean-up, with the same figures for every test, passed in
+931 s while the gate-level checks of `make gls` shared the machine. The requirements' limit for CI is
 half an hour.
 
 `make elab`, `make synth`, `make budget`, `make pnr`, `make pnr-top`,
@@ -116,8 +117,8 @@ fails a test that misses one.
 | Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (646 of 646 lines) | `make coverage` |
 | Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (312 of 312 arms) | `make coverage` |
 | Cover points of the test plan | all hit | 90 of 90 | `make coverage` |
-| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 26 of 26 tasks pass in 702 s on two jobs: P1 proved by induction in each direction (marked flit) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the invariants of the two-part P7 proof proved by induction (`mark_control`), its two response stages bounded at 48 cycles from any state that meets them (`response_stage1`, 171 s, and `response_stage2`, 229 s), the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), the replay FIFO's order proved by induction at depths 1, 3, 4 and 5, and nine witness tasks reached, three of them the response part of P7 from its hardest starts | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 760 s. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
+| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 26 of 26 tasks pass in 627 s on two jobs: P1 proved by induction in each direction (marked flit) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the invariants of the two-part P7 proof proved by induction (`mark_control`), its two response stages bounded at 48 cycles from any state that meets them (`response_stage1`, 133 s, and `response_stage2`, 194 s), the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), the replay FIFO's order proved by induction at depths 1, 3, 4 and 5, and nine witness tasks reached, three of them the response part of P7 from its hardest starts | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 715 s. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
 | Deep proofs | every task passes | On Release 1.1, whose deep harness is this state's and whose RTL differs only in `tlr_lrsm`, 6 of 7 tasks pass in 4,197 s on two jobs, with the PHY answering a retrain request in any cycle of the request: P1 bounded at 60 cycles with both packers and faults from reset (`deep_bmc`, 705 s), witnesses of a delivery after a wrap, of a retry across one and of a flit delivered across a retrain, one lost flit costing no retrain with `RETRY_TIMEOUT` 8 (`deep_p7_single`), and P7 at depth 184 for a burst up to a retrain (`deep_p7_burst`, 2,030 s). `deep_p7`, P7 at depth 212, reached its limit of 4,200 s at step 75, so it fails | `make formal-deep` |
 | Cells after synthesis, ASAP7 | none set | 64,705 (64,701 standard cells, 4 macros) | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +249.4 ps | `make synth` |
@@ -423,7 +424,7 @@ proofs know of no data corruption or hang.
 
 | Check | Command | Result | State it ran on |
 | --- | --- | --- | --- |
-| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 931 s | this state |
+| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 859 s | this state |
 | Port budgets, keeping the committed points | `make budget BUDGET_OPTIONS='--keep --renew tlr_lrsm,output,phy_retrain_req'` | 2 rows changed, every segment at least 67.7 ps over its synthesized delay | RTL of this state before the change of row C7 |
 | Unit layout of `tlr_lrsm`, every net routed, no DRC violation, no negative slack at WC and BC | `make pnr UNITS=tlr_lrsm` | meets every target | RTL of this state, committed budget table |
 | The same for `tlr_rbuf` | `make pnr UNITS=tlr_rbuf` | meets every target | RTL of Release 1.1, the same in that unit, same budget rows |
