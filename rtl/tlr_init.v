@@ -245,8 +245,10 @@ module tlr_init #(
 
   // Time the non-fresh exchange, restarting after each expiry so that a stuck
   // exchange keeps reporting until the retry machine retrains or gives up.
+  // Compare by magnitude, so that a lower INIT_TIMEOUT written during an
+  // exchange that has already run past it expires at once instead of wrapping.
   wire timer_run = in_init && (state_next == LINK_INIT) && !fresh_reg;
-  wire timer_expire = timer_run && (timer_reg == init_timeout - 1'b1);
+  wire timer_expire = timer_run && (timer_reg >= init_timeout - 1'b1);
 
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin

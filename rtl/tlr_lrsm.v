@@ -94,7 +94,9 @@ module tlr_lrsm #(
   wire expired = live && timer_run_reg && timer_low && !link_activate;
   wire escalate = !success && ((tries_max && (hit || expired)) || init_failed);
   wire reissue = !success && expired && !tries_max;
-  wire activate_open = link_activate && open_reg && !halt_reg;
+  // An activation that meets a pending retrain is not an init replay, because
+  // the link leaves for the retrain in the next cycle and sends nothing.
+  wire activate_open = link_activate && open_reg && !halt_reg && !retrain_req_reg;
   wire timer_start = !success && !escalate && (activate_open || chosen);
   wire open_now = !open_reg && ((live && failed) || init_failed);
 

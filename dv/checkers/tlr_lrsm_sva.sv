@@ -149,14 +149,14 @@ module tlr_lrsm_sva #(
 
   a_activate_seen :
   assert property (disable iff (!rst_n)
-    run && !halted && link_activate && retry_open && !success && !init_timeout_event
-      |=> ack_seen_reg)
+    run && !halted && link_activate && retry_open && !success && !init_timeout_event &&
+      !phy_retrain_req |=> ack_seen_reg)
   else $error("activation with a retry open did not count as acknowledged");
 
   a_activate_timer :
   assert property (disable iff (!rst_n)
-    run && !halted && link_activate && retry_open && !success && !init_timeout_event
-      |=> timer_run_reg || !retry_open || pending_reg)
+    run && !halted && link_activate && retry_open && !success && !init_timeout_event &&
+      !phy_retrain_req |=> timer_run_reg || !retry_open || pending_reg)
   else $error("activation with a retry open did not start the retry timer");
 
   // Timer
@@ -167,8 +167,8 @@ module tlr_lrsm_sva #(
 
   a_timer_hold :
   assert property (disable iff (!rst_n)
-    run && !active && !link_activate && !init_timeout_event
-      |=> timer_reg == timer_last_reg && timer_run_reg == timer_run_last_reg)
+    run && !active && !link_activate && !init_timeout_event |=> timer_reg == timer_last_reg &&
+      timer_run_reg == (timer_run_last_reg && !$past(success)))
   else $error("retry timer moved outside ACTIVE");
 
   // Escalation

@@ -110,9 +110,11 @@ module tlr_rbuf_sva #(
   assert property (disable iff (!rst_n) committed <= REPLAY_DEPTH)
   else $error("reads in flight exceed the FIFO room");
 
-  // Rewind
+  // Rewind. The link reset cycle blocks the write of the last beat but not the
+  // boundary, and the reset clears the rewind and the partial flit alike.
   a_rewind_boundary :
-  assert property (disable iff (!rst_n) rewind |-> !partial_reg || (wr_en && wr_beat == 2'd3))
+  assert property (disable iff (!rst_n)
+      rewind && !link_reset |-> !partial_reg || (wr_en && wr_beat == 2'd3))
   else $error("rewind while a NEW flit is partly written");
 
   // Acknowledge

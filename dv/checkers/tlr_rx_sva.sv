@@ -117,11 +117,12 @@ module tlr_rx_sva #(
   a_no_event_in_fatal :
   assert property (@(posedge clk) disable iff (!rst_n) fatal |-> !any_event);
 
-  // Move the expected number only on delivery
+  // Move the expected number only on delivery. The link reset cycle gates the
+  // delivery off but can still step the number, which the reset then clears.
   a_expected_step :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       link_reset
-  ) && $past(
+  ) && !link_reset && $past(
       rst_n
   ) && !fatal |-> rx_expected == $past(
       rx_expected
