@@ -63,7 +63,8 @@ link goes to down, the sequence and buffer pointers return to zero, the fresh
 flag is set, and every flit held in the transmit and receive pipelines and in the
 replay buffer is dropped. It does not clear the counters, the interrupt status,
 the logs or the configuration. During that cycle ``s_tx_ready`` and the two valid
-outputs are low and received beats are dropped. APB accesses go on normally. A
+outputs are low and received beats are dropped. ``phy_retrain_req`` falls too,
+and a later ``phy_retrain_done`` is ignored. APB accesses go on normally. A
 link reset also starts the init hold-off described under `Init exchange`_.
 
 After either reset the block discards beats on ``s_tx`` until one with
@@ -154,7 +155,7 @@ Ports
    * - ``phy_retrain_req``
      - out
      - 1
-     - Retrain request, held high until ``phy_retrain_done``
+     - Retrain request, held high until ``phy_retrain_done`` or a reset
    * - ``s_apb_psel``
      - in
      - 1
@@ -296,6 +297,10 @@ ignored.
 beat. A beat without ``s_tx_sof`` offered where a first beat is due is accepted
 and discarded. The block takes a new flit only while the link is active, fewer
 than ``WINDOW`` flits are unacknowledged and no replay is running or pending.
+Because ``s_tx_ready`` is registered, a first beat can still be accepted in the
+cycle in which the link leaves the active state or a replay becomes pending.
+That flit waits in the block, and it is sent after the replay, or as a replay
+after the next init exchange.
 
 Each accepted flit gets the next sequence number (starting at 0 after a reset or
 link reset), is written to the replay buffer and is sent. A flit counts as
@@ -411,10 +416,10 @@ either a phase 1 init flit or any good non-init flit from the peer. On becoming
 active it replays from the peer's expected number ``P`` (taken from the last
 accepted init flit). ``P`` normally lies between the
 oldest unacknowledged sequence number and the next number to assign, both
-included. An acknowledge received after the init flit can have passed ``P``
-(``P`` is then at most ``WINDOW`` behind the oldest unacknowledged number), and
-the replay then starts at the oldest unacknowledged number instead. Any other
-``P`` is outside the window, and the end declares fatal.
+included. An acknowledge received after the init flit can have passed ``P``.
+A ``P`` up to ``WINDOW`` behind the oldest unacknowledged number replays from
+that number. Any other ``P`` outside the window is fatal (cause 4), checked in
+the cycle after activation.
 
 An end in init never serves a retry request as a retry. Once it has heard its
 peer, a good retry request counts like any other good non-init flit towards
@@ -444,7 +449,8 @@ reset, it has received a good non-init flit from the peer or has sent a protocol
 flit, because the peer may then have delivered flits that it no longer
 remembers. Otherwise nothing can have been delivered, and the end goes back to
 init, sets its own fresh flag again, keeps its buffer and takes the flit as a
-fresh end would. The check applies in init to a fresh flit of either phase and
+fresh end would. A ``phase`` 1 flit that it has already sent in this exchange
+still counts. The check applies in init to a fresh flit of either phase and
 in the active state to a fresh phase 0 flit.
 
 A non-fresh exchange that has not finished after ``INIT_TIMEOUT`` cycles counts
@@ -559,36 +565,40 @@ Retry
 -----
 
 An end starts a retry when, in the active state, it receives a bad flit, a
-framing error or a lost flit. It sends a retry request carrying its expected
-sequence number ``E`` (and ``ack = E - 1``, stamped in the same cycle). The peer
-applies the request's acknowledge, checks that ``E`` lies between its oldest
-unacknowledged sequence number and its next number to assign (both included,
-otherwise it declares fatal), finishes the flit it is sending, sends a retry
-acknowledge carrying ``E`` and replays every flit from ``E`` up to its last
-assigned number. No new flit is sent during a replay. A retry request that
-arrives during a replay finishes the current flit and rewinds again. The replay
-starts at ``E`` even if an acknowledge that arrives before the rewind has freed
-``E``, because no new flit overwrites a freed entry while a rewind is pending or
-a replay runs. The far end discards the duplicates.
+framing error or a lost flit. A bad flit starts a retry only if ``phy_link_up``
+stays high through the cycle after its last beat. It sends a retry request
+carrying its expected sequence number ``E`` (and ``ack = E - 1``, stamped in the
+same cycle). The peer applies the request's acknowledge, checks that ``E`` lies
+between its oldest unacknowledged sequence number and its next number to assign
+(both included, otherwise it declares fatal), finishes the flit it is sending,
+sends a retry acknowledge carrying ``E`` and replays every flit from ``E`` up to
+its last assigned number. No new flit is sent during a replay. A retry request
+that arrives during a replay finishes the current flit and rewinds again. The
+replay starts at ``E`` even if an acknowledge that arrives before the rewind has
+freed ``E``, because no new flit overwrites a freed entry while a rewind is
+pending or a replay runs. The far end discards the duplicates.
 
 The retry ends when flit ``E`` is delivered, or when a good idle flit carries
-``E`` (the peer has nothing from ``E`` on). A request not yet sent when the retry
-ends is withdrawn. A request counts as sent once it is chosen at a flit boundary,
-where ``E`` is stamped. The PHY can then hold the end of the flit ahead of it,
-so its first beat can leave after ``E`` has been delivered and carry a number
-below the expected one. Until the matching retry acknowledge arrives, further bad
-flits are expected and only counted. After it, a bad or unexpected flit means
-the replay was hit, and a new request is sent at once. If no success comes within
-``RETRY_TIMEOUT`` cycles of a request being sent, the request is sent again.
-After four requests without success the end raises ``phy_retrain_req``. After a
-retrain the retry stays open and the init exchange's replay serves as its next
-request. When the link becomes active the retry's timer starts and its retry
-acknowledge counts as already seen, so a bad or unexpected flit in that replay
-causes a new request at once. If the retry fails
-again after the second retrain, the end declares fatal. The tries start from
-zero again at each retrain, and the init replay counts as the first try of the
-next four. The tries and retrains are counted per retry and cleared when a retry
-succeeds.
+``E`` (the peer has nothing from ``E`` on). A request not yet sent when the
+retry ends is withdrawn. A request counts as sent once it is chosen at a flit
+boundary, where ``E`` is stamped. The PHY can then hold the end of the flit
+ahead of it, so its first beat can leave after ``E`` has been delivered and
+carry a number below the expected one. Until the matching retry acknowledge
+arrives, further bad flits are expected and only counted. After it, a bad or
+unexpected flit means the replay was hit, and a new request is sent at once. If
+no success comes within ``RETRY_TIMEOUT`` cycles of a request being sent, the
+request is sent again. After four requests without success the end raises
+``phy_retrain_req``. After a retrain the retry stays open and the init
+exchange's replay serves as its next request. When the link becomes active the
+retry's timer starts and its retry acknowledge counts as already seen, so a bad
+or unexpected flit in that replay causes a new request at once. If the retry
+fails again after the second retrain, the end declares fatal. The tries start
+from zero again at each retrain, and the init replay counts as the first try of
+the next four. A link drop does not restart the tries, and the init replay after
+it counts as the next try. An init timeout with no retry open opens one for the
+expected number, so its retrains and fatal cause 1 follow as for any retry, and
+its success counts in ``CNT_CRC``. The tries and retrains are counted per retry
+and cleared when a retry succeeds.
 
 You should program ``RETRY_TIMEOUT`` to at least the round trip of a request
 and its replayed flit, which is the two one-way channel delays plus about 40
@@ -710,7 +720,8 @@ ignored on write.
      - RW
      - 4096
      - Bits 19:0, non-fresh init exchange timeout in cycles. Software must not
-       write 0.
+       write 0. A write applies at once. An exchange that has already run the
+       new value times out in the first cycle in which the register holds it.
    * - 0x010
      - ``LINK_STATUS``
      - RO
@@ -830,7 +841,8 @@ A word is 64 data bits and 8 Hsiao check bits. A stored beat is eight words, lan
      - Next sequence number to deliver
    * - 23:16
      - ``WR_PTR``
-     - Next sequence number to assign
+     - Next sequence number to assign. A first beat that waits behind a replay
+       is counted once its flit enters the transmit head.
    * - 31:24
      - ``ACK_PTR``
      - Oldest unacknowledged sequence number
@@ -916,6 +928,8 @@ Simultaneous events
      - The bit stays set, and the next flit gets the injection.
    * - Several fatal causes in one cycle
      - The lowest cause code is logged.
+   * - A retry request whose acknowledge is out of range
+     - Fatal, cause 3, whatever its ``E``.
    * - A retry request and the init exchange's rewind in the same cycle
      - The retry request is served with its retry acknowledge.
    * - A retry request arriving while a replay is running

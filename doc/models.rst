@@ -229,9 +229,8 @@ interface specification.
    rewind still starts at the target, whose entries are intact because no new
    flit is written while a rewind is pending or a replay runs.
 5. The peer's expected number in an init flit is checked against the window
-   when the init flit is accepted. At activation the replay starts at that
-   number, or at the acknowledge pointer if an acknowledge received since has
-   passed it.
+   at activation. The replay then starts at that number, or at the acknowledge
+   pointer if an acknowledge received since has passed it.
 6. A non-fresh end that receives a fresh init flit declares fatal (peer reset)
    if it has received a good non-init flit from the peer or has sent a
    protocol flit since its own reset or link reset. Otherwise it sets its fresh
