@@ -12,7 +12,7 @@ The requirements (Verification and sign-off) allow a block past 40,000 cells
 to be laid out unit by unit from one configuration and SDC. ``tlr_top`` is
 well past that size, and its flat layout cannot finish detailed routing in the
 memory of the project's machines (see Flat top under Results). The unit
-layouts are a sign-off of the whole block because the port budgets compose.
+layouts sign off the paths between units because the port budgets compose.
 Every unit port that faces another unit has its own maximum delay, and along
 every path between units the unit segments and a wire allowance of 60 ps on
 each net between them add up to at most one period (see Clock and port
@@ -20,6 +20,12 @@ budget). When every unit meets its budgets, every path between units therefore
 meets setup, as long as no net between units takes more than its allowance.
 That last condition is checked by the flat top taken to global routing (``make
 pnr-top``), which is the only run that measures the wires between units.
+
+The unit layouts do not sign off the paths from and to the block's own pins. A
+unit port that connects to a port of the top gets the whole 562.5 ps that the
+top leaves outside the block, so the wire between the pin and the unit has no
+allowance, and the crossing report of ``make pnr-top`` does not measure it.
+These paths are timed only in the flat top from its global routes.
 
 Running the unit layouts
 ------------------------

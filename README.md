@@ -164,10 +164,14 @@ routed, because its detailed routing needs more memory than the machine has.
 A unit port to another unit gets its maximum delay from `syn/unit_budget.tcl`,
 written by `make budget`, so that the unit segments of a path and a 60 ps
 allowance on each net between units add up to at most one period, and the unit
-layouts sign off the whole block as long as no net between units takes more
-than its allowance. Every unit segment gets at least its synthesized delay plus
-50 ps. A port to the top's own ports keeps 30% of the period, and every port
-has a minimum of 20 ps, measured from the clock at a register of the design.
+layouts sign off every path between units as long as no net between units takes
+more than its allowance. Every unit segment gets at least its synthesized delay
+plus 50 ps. A unit port to the top's own ports leaves 30% of the period outside
+the block and gets the rest, with no allowance for the wire to the block's pin,
+so the unit layouts do not sign off the paths from and to the block's pins.
+Those are timed only in the flat top from its global routes (see Known issues).
+Every port has a minimum of 20 ps, measured from the clock at a register of the
+design.
 The flow repairs hold to a margin of 15 ps in every unit. `make pnr-top` takes
 the flat `tlr_top` to global routing and measures every net between units from
 the global routes. `doc/layout.rst` describes both, and `make pnr` prints the
@@ -308,6 +312,16 @@ not done.
   top of this state, so no path fails, but the composition of the unit
   budgets does not cover these nets. A budget that counts the fan-out buffers of a net has not
   been tried.
+- Paths from and to the block's own pins are signed off by no unit layout. A
+  unit port that connects to a port of the top gets the whole 1,312.5 ps that
+  the top's 30% leaves inside the block, so the wire from the pin to the unit
+  has no allowance, and the crossing report of `make pnr-top` does not measure
+  it. These paths are timed only in the flat `tlr_top` from its global routes.
+  In the `make pnr-top` run of Release 1.3 before the change of design review
+  row C7, every path of the flat top has at least +91.6 ps setup and +42.8 ps
+  hold at WC and +419.2 ps and +19.8 ps at BC, and its worst setup path starts
+  at the `rst_n` input. A wire allowance for these nets in the port budgets
+  was not tried, because it narrows the budgets of all seven units at once.
 - The flat `tlr_top` is timed only from its global routes. Its detailed routing
   needs more than the 20 GB a layout may take (an earlier run, synthesized flat,
   held 24 GB at 70% of its first pass), so the wires between units are measured
