@@ -745,9 +745,10 @@ Single-cycle corners
 The tests in ``dv/tests/tests_corners.list`` place two events in one cycle at
 end A. Such a cycle cannot be placed from the ports alone, so each test either
 measures it first or steps through the four phases of A's flit boundaries. The
-bound checkers flag the cycle, the test counts the flags, and it fails if the
-cycle was never reached. The expected outcomes are those of the specification's
-table of simultaneous events.
+bound checkers flag the cycle, or the test watches the signals that a checker is
+bound to, and the test fails if the cycle was never reached. The expected
+outcomes are those of the specification's table of simultaneous events, and for
+a link reset or a link drop those of its sections on reset and retry.
 
 ``cov_request_in_activation`` drops the link with 30 flits of A outstanding and
 passes B's init flits to A only from B's first ``phase`` 1 flit on, so A
@@ -792,6 +793,43 @@ flit is a peer reset (cause 5) while the window check of the activation fails
 meet in one cycle, ``FATAL_LOG`` must hold cause 4, and elsewhere it may hold
 either. Each round ends with link resets of both ends.
 
+``cov_delivery_at_link_reset`` link resets A two cycles after the last beat of
+a good in-order protocol flit of B on A's ``s_phy_rx``, which is the cycle in
+which A registers the flit's delivery verdict. The ``CTRL.LINK_RESET`` write is
+timed from the flit's first beat on B's ``m_phy_tx`` and the channel delay.
+Rounds place the link reset 2, 1 and 0 cycles after the last beat and stop at
+the first in which A's expected number steps in its link reset cycle with no
+delivery. No beat may leave A's ``m_rx``, A must read fresh with its expected
+number at 0, and B must declare fatal with cause 5. After the link resets, 20
+new flits each way must be delivered.
+
+``cov_success_outside_active`` ends a retry of A outside the active state while
+its timer runs (``RETRY_TIMEOUT`` 2,000). In both parts a single copy of B's
+next flit is corrupted, and the retry waits for its replay. The first part
+holds A's ``phy_link_up`` low for 10 cycles, starting 1 to 3 cycles after the
+last beat of the replayed copy, so the success lands in down. In the second part the
+receive filter puts a non-fresh ``phase`` 0 init flit in place of B's retry
+acknowledge. A goes back to init, and the replayed flit right behind the forged
+flit is the first flit other than init that A hears in ``phase`` 1, so the
+success lands in init. The test watches A's retry machine for a success outside
+active, with no activation in that cycle, that stops the running timer. It fails
+unless the first part meets it in down and the second in init. In each round A
+must deliver the flit exactly once and read active with its retry closed, and
+in the second part no retry acknowledge of B may reach A.
+
+``cov_rewind_at_link_reset`` sends eight new flits from A back to back and puts
+a retry request for the first of them in place of one of B's idle flits. A's PHY
+is stalled first so that the request arrives at a chosen phase of A's flit
+boundaries. A first round measures the cycle of the rewind from the flit's first
+beat on ``m_phy_tx`` and uses it only if the last beat of a new flit is written
+in that cycle. The next round repeats the request and writes
+``CTRL.LINK_RESET`` so that the link reset falls in that cycle, which blocks the
+write. Rounds step through the phases and stop at the first in which the rewind
+meets the link reset with a flit partly written. The measuring round must count
+one replay and the link reset none, A must read fresh with its pointers at 0,
+and B must declare fatal with cause 5. After the link resets, new flits must be
+delivered each way, and a replay of a corrupted flit of A must count one replay.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 8 40 22
@@ -820,12 +858,31 @@ either. Each round ends with link resets of both ends.
      - 524
      - 2 of 8 rounds (phase 0), cause 4 logged, cause 5 logged in the other six
      - pass
+   * - ``cov_delivery_at_link_reset``
+     - 526
+     - first round, link reset 2 cycles after the last beat of flit 10
+     - pass
+   * - ``cov_success_outside_active``
+     - 527
+     - in down with the link dropped 1 cycle after the last beat, in init in
+       the first round with the forged init flit
+     - pass
+   * - ``cov_rewind_at_link_reset``
+     - 528
+     - second round (phase 2), request's last beat 5 cycles and link reset 10
+       cycles after the first beat of flit 34
+     - pass
 
 In the rounds of ``cov_request_in_activation`` where the request reached A in
 init before A had sent its ``phase`` 1 flit, A did not serve it. A sent the
 retry acknowledge of its init replay, which starts at the peer's expected
 number, and replayed from there. The specification does not say how an end in
 init treats a retry request (see Gaps).
+
+In the first round of ``cov_rewind_at_link_reset`` (phase 1) the rewind came 2
+cycles after the last beat of the request. With the link reset in that cycle A
+did not rewind at all, so the test moved on to phase 2, where the rewind came 5
+cycles after the request's last beat, at the end of the new flit.
 
 Link reset after a fatal error
 ------------------------------

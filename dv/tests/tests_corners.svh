@@ -5,17 +5,30 @@ localparam int CORNER_INJECT_AT_CLEAR = 1;
 localparam int CORNER_EVENTS_TOGETHER = 2;
 localparam int CORNER_CAUSES_TOGETHER = 3;
 localparam int CORNER_ECC_AT_CLEAR = 4;
+localparam int CORNER_STEP_AT_LINK_RESET = 5;
+localparam int CORNER_SUCCESS_OUTSIDE_ACTIVE = 6;
+localparam int CORNER_REWIND_AT_LINK_RESET = 7;
 
 string corner_request = "";
 int corner_test = 0;
 bit corner_finished = 1'b0;
 
 // Count corner cycles at A
-int corner_hits[5];
+int corner_hits[8];
 logic [5:0] corner_events_last;
 logic [4:0] corner_causes_last;
 
-initial for (int i = 0; i < 5; i++) corner_hits[i] = 0;
+// Last-cycle values and the last cases seen at A
+logic [7:0] corner_expected_last;
+bit corner_link_reset_last = 1'b0;
+bit corner_rst_n_last = 1'b0;
+bit corner_success_due = 1'b0;
+logic [15:0] corner_success_timer;
+int corner_success_state = -1;
+longint corner_rewind_cycle = -1;
+bit corner_rewind_written = 1'b0;
+
+initial for (int i = 0; i < 8; i++) corner_hits[i] = 0;
 
 // The synthesized netlist keeps no checker names, so its build counts nothing.
 `ifndef TLR_NETLIST
@@ -52,6 +65,53 @@ always @(negedge clk) if (corner_test != 0) begin
     $display("[cycle %0d] A meets fatal causes %05b (causes 6 to 2) in one cycle", cycle,
              corner_causes_last);
   end
+end
+
+// Compare with the last cycle's values before taking this cycle's
+always @(negedge clk) begin
+  // Expected number stepped in the link reset cycle
+  if (corner_test != 0 && corner_rst_n_last && !corner_link_reset_last &&
+      u_a.u_rx.u_rx_sva.link_reset && !u_a.u_rx.u_rx_sva.fatal &&
+      u_a.u_rx.u_rx_sva.rx_expected != corner_expected_last + 8'(u_a.u_rx.u_rx_sva.rx_deliver))
+  begin
+    corner_hits[CORNER_STEP_AT_LINK_RESET]++;
+    $display("[cycle %0d] A steps its expected number from %0d to %0d in its link reset cycle",
+             cycle, corner_expected_last, u_a.u_rx.u_rx_sva.rx_expected);
+  end
+
+  // Retry success that stops the timer outside ACTIVE
+  if (corner_success_due) begin
+    corner_success_due = 1'b0;
+    if (!u_a.u_lrsm.u_sva.timer_run_reg) begin
+      corner_hits[CORNER_SUCCESS_OUTSIDE_ACTIVE]++;
+      $display("[cycle %0d] A's retry timer stopped by a success in state %0d, value %0d then %0d",
+               cycle, corner_success_state, corner_success_timer, u_a.u_lrsm.u_sva.timer_reg);
+    end
+  end
+  if (corner_test != 0 && u_a.u_lrsm.u_sva.run && !u_a.u_lrsm.u_sva.active &&
+      !u_a.u_lrsm.u_sva.link_activate && !u_a.u_lrsm.u_sva.init_timeout_event &&
+      u_a.u_lrsm.u_sva.success && u_a.u_lrsm.u_sva.timer_run_reg) begin
+    corner_success_due = 1'b1;
+    corner_success_timer = u_a.u_lrsm.u_sva.timer_reg;
+    corner_success_state = int'(u_a.u_lrsm.u_sva.link_state);
+  end
+
+  // Rewind with a NEW flit partly written
+  if (u_a.u_rbuf.u_sva.rewind) begin
+    corner_rewind_cycle = cycle;
+    corner_rewind_written = u_a.u_rbuf.u_sva.wr_en && u_a.u_rbuf.u_sva.wr_beat == 2'd3;
+  end
+  if (corner_test != 0 && u_a.u_rbuf.u_sva.rst_n && u_a.u_rbuf.u_sva.rewind &&
+      u_a.u_rbuf.u_sva.link_reset && u_a.u_rbuf.u_sva.partial_reg &&
+      !(u_a.u_rbuf.u_sva.wr_en && u_a.u_rbuf.u_sva.wr_beat == 2'd3)) begin
+    corner_hits[CORNER_REWIND_AT_LINK_RESET]++;
+    $display("[cycle %0d] A rewinds in its link reset cycle with beats 0 to %0d of a flit written",
+             cycle, u_a.u_rbuf.u_sva.next_beat_reg - 2'd1);
+  end
+
+  corner_expected_last = u_a.u_rx.u_rx_sva.rx_expected;
+  corner_link_reset_last = u_a.u_rx.u_rx_sva.link_reset;
+  corner_rst_n_last = u_a.u_rx.u_rx_sva.rst_n;
 end
 `endif
 
@@ -593,6 +653,305 @@ task automatic test_link_reset_after_fatal();
            u_sb_ab.delivered, u_sb_ba.delivered);
 endtask
 
+// Recover B's fatal error after A's link reset
+task automatic corner_link_back(input string what);
+  logic [31:0] log;
+  wait_state(1, STATE_FATAL, 5000, {"B after ", what});
+  reg_read(1, ADDR_FATAL_LOG, log);
+  expect_that(log[0] && log[7:4] == 5, $sformatf("B FATAL_LOG %08h, expected cause 5", log));
+  expect_fatal_log(1, log);
+  reg_write(1, ADDR_FATAL_LOG, 1);
+  recover_fatal_ends({"the link after ", what});
+  send_and_settle(20, 20);
+endtask
+
+// Delivery verdict in the link reset cycle
+// B's next flit reaches A's s_phy_rx one channel delay after it leaves B, so the link reset can
+// be placed from its first beat on B's m_phy_tx. Rounds place it 2, 1 and 0 cycles after the
+// last beat and stop at the first that meets the verdict.
+task automatic test_delivery_at_link_reset();
+  int gap;
+  int hit_gap = -1;
+  int seq;
+  int received;
+  int hits_before;
+  int rx_beats;
+  int resets_b = 0;
+  longint sent;
+  longint last_beat;
+  longint reset_cycle;
+  logic [31:0] data;
+  bit slverr;
+  u_phy.stall_mode = u_phy.STALL_NONE;
+  error_bring_up();
+  send_and_settle(10, 10);
+
+  for (int round = 0; round < 3 && hit_gap < 0; round++) begin
+    gap = 2 - round;
+    seq = u_ref_b.wr_ptr;
+    received = u_agent_a.received_count;
+    hits_before = corner_hits[CORNER_STEP_AT_LINK_RESET];
+
+    // Time the link reset from B's flit
+    u_agent_b.start_random(1, 1'b1);
+    do @(negedge clk);
+    while (!(u_b.m_phy_tx_valid && u_b.m_phy_tx_ready && u_b.m_phy_tx_sof &&
+             u_b.m_phy_tx_data[3:0] == FLIT_PROTOCOL));
+    sent = cycle;
+    last_beat = sent + 3 + u_chan_ba.delay;
+    reset_cycle = last_beat + gap;
+
+    // Count m_rx beats at A around the link reset
+    rx_beats = 0;
+    fork
+      while (cycle < reset_cycle + 20) begin
+        @(negedge clk);
+        if (u_a.m_rx_valid) rx_beats++;
+      end
+    join_none
+    u_apb_a.transfer_at(reset_cycle - 1, 1'b1, ADDR_CTRL, 32'h1, 4'hF, data, slverr);
+    expect_that(!slverr, "CTRL write answered with pslverr");
+    while (cycle < reset_cycle + 22) @(posedge clk);
+    $display("[cycle %0d] round %0d: flit %0d from B, last beat at A in cycle %0d, link reset in cycle %0d",
+             cycle, round, seq, watch_last_cycle[0][SIDE_RX][FLIT_PROTOCOL], reset_cycle);
+    expect_that(watch_last_seq[0][SIDE_RX][FLIT_PROTOCOL] == seq &&
+                watch_last_cycle[0][SIDE_RX][FLIT_PROTOCOL] == last_beat, $sformatf(
+                "flit %0d: last beat at A in cycle %0d, expected %0d", seq,
+                watch_last_cycle[0][SIDE_RX][FLIT_PROTOCOL], last_beat));
+    expect_that(rx_beats == 0 && u_agent_a.received_count == received, $sformatf(
+                "%0d beats on A's m_rx around its link reset", rx_beats));
+    reg_expect(0, ADDR_LINK_STATUS, 32'h0000_FF20, 32'h0000_0020,
+               "A fresh with its expected number at zero");
+    if (corner_hits[CORNER_STEP_AT_LINK_RESET] > hits_before) hit_gap = gap;
+    else $display("[cycle %0d] round %0d: no verdict in the link reset cycle", cycle, round);
+
+    // Bring the link back
+    corner_link_back("A's link reset");
+    resets_b++;
+  end
+
+  $display("[cycle %0d] verdict met the link reset %0d cycles after the last beat", cycle,
+           hit_gap);
+  expect_that(hit_gap >= 0, "no delivery verdict met A's link reset cycle");
+  reg_expect(0, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, "no fatal error at A");
+  reg_expect(1, ADDR_CNT_FATAL, 32'hFFFF_FFFF, resets_b, "one fatal error at B per round");
+endtask
+
+// Open a retry at A for B's next flit and wait for its replay to leave B
+task automatic replay_to_a(output int seq, output longint sent);
+  seq = u_ref_b.wr_ptr;
+  u_chan_ba.corrupt_seq(seq);
+  u_agent_b.start_random(1, 1'b1);
+  do @(negedge clk);
+  while (!(u_b.m_phy_tx_valid && u_b.m_phy_tx_ready && u_b.m_phy_tx_sof &&
+           u_b.m_phy_tx_data[3:0] == FLIT_RETRY_ACK));
+  expect_that(u_b.m_phy_tx_data[11:4] == seq, $sformatf(
+              "retry acknowledge for %0d, expected %0d", u_b.m_phy_tx_data[11:4], seq));
+  sent = cycle;
+endtask
+
+// Retry success outside ACTIVE
+// Part one drops A's link after the last beat of the replayed flit. Part two puts a forged
+// phase 0 init flit in place of B's retry acknowledge, so the replayed flit right behind it is
+// the first flit other than init that A hears in phase 1.
+task automatic test_success_outside_active();
+  int drop;
+  int hit_drop = -1;
+  int hit_state = -1;
+  int seq;
+  int received;
+  int hits_before;
+  int placed;
+  int acks;
+  longint sent;
+  longint last_beat;
+  u_phy.stall_mode = u_phy.STALL_NONE;
+  error_bring_up();
+  set_retry_timeout(2000);
+  send_and_settle(10, 10);
+
+  // Drop A's link after the replayed flit
+  for (int round = 0; round < 3 && hit_drop < 0; round++) begin
+    drop = round + 1;
+    received = u_agent_a.received_count;
+    hits_before = corner_hits[CORNER_SUCCESS_OUTSIDE_ACTIVE];
+    replay_to_a(seq, sent);
+    do @(negedge clk);
+    while (!(u_b.m_phy_tx_valid && u_b.m_phy_tx_ready && u_b.m_phy_tx_sof &&
+             u_b.m_phy_tx_data[3:0] == FLIT_PROTOCOL && u_b.m_phy_tx_data[11:4] == seq));
+    last_beat = cycle + 3 + u_chan_ba.delay;
+    while (cycle < last_beat + drop) @(negedge clk);
+    force u_phy.link_up_a = 1'b0;
+    $display("[cycle %0d] round %0d: A's link dropped %0d cycles after the last beat of flit %0d",
+             cycle, round, drop, seq);
+    wait_cycles(10);
+    release u_phy.link_up_a;
+    expect_that(watch_last_seq[0][SIDE_RX][FLIT_PROTOCOL] == seq &&
+                watch_last_cycle[0][SIDE_RX][FLIT_PROTOCOL] == last_beat, $sformatf(
+                "flit %0d: last beat at A in cycle %0d, expected %0d", seq,
+                watch_last_cycle[0][SIDE_RX][FLIT_PROTOCOL], last_beat));
+
+    wait_state(0, STATE_ACTIVE, 5000, "A after its link drop");
+    wait_state(1, STATE_ACTIVE, 5000, "B after A's link drop");
+    wait_quiet_delivery(5000);
+    expect_that(u_agent_a.received_count == received + 1, $sformatf(
+                "%0d flits delivered at A, expected 1", u_agent_a.received_count - received));
+    reg_expect(0, ADDR_LINK_STATUS, 32'h0000_001F, 32'h0000_0002, "A active with its retry closed");
+    if (corner_hits[CORNER_SUCCESS_OUTSIDE_ACTIVE] > hits_before) begin
+      hit_drop  = drop;
+      hit_state = corner_success_state;
+    end else begin
+      $display("[cycle %0d] round %0d: no success outside ACTIVE", cycle, round);
+    end
+    send_and_settle(10, 10);
+  end
+  $display("[cycle %0d] link drop %0d cycles after the last beat met the success in state %0d",
+           cycle, hit_drop, hit_state);
+  expect_that(hit_drop > 0 && hit_state == STATE_DOWN, $sformatf(
+              "no success in DOWN after a link drop (state %0d)", hit_state));
+
+  // Send A back to init in place of B's retry acknowledge
+  hit_state = -1;
+  filter_start(0);
+  for (int round = 0; round < 2 && hit_state < 0; round++) begin
+    received = u_agent_a.received_count;
+    hits_before = corner_hits[CORNER_SUCCESS_OUTSIDE_ACTIVE];
+    acks = watch_count[0][SIDE_RX][FLIT_RETRY_ACK];
+    replay_to_a(seq, sent);
+
+    // Arm the filter between the first beat of the flit ahead and that of the acknowledge
+    while (cycle < sent + u_chan_ba.delay - 2) @(posedge clk);
+    placed = filter_replaced[0];
+    filter_all[0] = 1'b1;
+    forge(0, init_flit(u_ref_b.rx_expected, 1'b0, 1'b0));
+    wait_forged(0, placed + 1, 20);
+    filter_all[0] = 1'b0;
+    $display("[cycle %0d] round %0d: phase 0 init flit in place of B's retry acknowledge of %0d",
+             cycle, round, seq);
+
+    wait_state(0, STATE_ACTIVE, 5000, "A after the forged init flit");
+    wait_quiet_delivery(5000);
+    expect_that(watch_count[0][SIDE_RX][FLIT_RETRY_ACK] == acks,
+                "B's retry acknowledge reached A");
+    expect_that(u_agent_a.received_count == received + 1, $sformatf(
+                "%0d flits delivered at A, expected 1", u_agent_a.received_count - received));
+    reg_expect(0, ADDR_LINK_STATUS, 32'h0000_001F, 32'h0000_0002, "A active with its retry closed");
+    reg_expect(1, ADDR_LINK_STATUS, 32'h0000_0007, 32'h0000_0002, "B active");
+    if (corner_hits[CORNER_SUCCESS_OUTSIDE_ACTIVE] > hits_before) hit_state = corner_success_state;
+    else $display("[cycle %0d] round %0d: no success outside ACTIVE", cycle, round);
+    send_and_settle(10, 10);
+  end
+  filter_stop(0);
+  $display("[cycle %0d] replayed flit after the forged init flit met the success in state %0d",
+           cycle, hit_state);
+  expect_that(hit_state == STATE_INIT, $sformatf(
+              "no success in INIT after the forged init flit (state %0d)", hit_state));
+  expect_healthy("success outside ACTIVE");
+endtask
+
+// Place B's idle flits to A at a phase of A's flit boundaries: the first beat of an idle
+// arrives phase cycles after a first beat that A sends
+task automatic align_rx_phase(input int phase);
+  longint tx_first;
+  longint rx_first;
+  int shift;
+  do @(negedge clk); while (!(u_a.m_phy_tx_valid && u_a.m_phy_tx_ready && u_a.m_phy_tx_sof));
+  tx_first = cycle;
+  do @(negedge clk); while (!(u_a.s_phy_rx_valid && u_a.s_phy_rx_sof));
+  rx_first = cycle;
+  shift = (int'((rx_first - tx_first) % 4) - phase + 4) % 4;
+  if (shift > 0) hold_ready(0, shift);
+  wait_cycles(8);
+endtask
+
+// Send new flits from A and place a retry request for the first behind it
+// With reset_after above zero, A is link reset that many cycles after the flit's first beat.
+task automatic request_behind_new_flit(input int phase, input int reset_after, output int seq,
+                                       output longint first, output longint request_last);
+  int placed;
+  logic [31:0] data;
+  bit slverr;
+  align_rx_phase(phase);
+  placed = filter_replaced[0];
+  seq = u_ref_a.wr_ptr;
+  u_agent_a.start_random(8, 1'b1);
+  do @(negedge clk); while (!(u_a.s_tx_valid && u_a.s_tx_ready && u_a.s_tx_sof));
+  @(posedge clk);
+  forge(0, control_flit(FLIT_RETRY_REQ, seq, seq - 1, u_ref_b.delivered_any));
+  do @(negedge clk);
+  while (!(u_a.m_phy_tx_valid && u_a.m_phy_tx_ready && u_a.m_phy_tx_sof &&
+           u_a.m_phy_tx_data[3:0] == FLIT_PROTOCOL));
+  first = cycle;
+  expect_that(u_a.m_phy_tx_data[11:4] == seq, $sformatf(
+              "first new flit %0d, expected %0d", u_a.m_phy_tx_data[11:4], seq));
+  if (reset_after > 0) begin
+    u_apb_a.transfer_at(first + reset_after - 1, 1'b1, ADDR_CTRL, 32'h1, 4'hF, data, slverr);
+    expect_that(!slverr, "CTRL write answered with pslverr");
+  end
+  wait_forged(0, placed + 1, 40);
+  wait_cycles(40);
+  request_last = watch_last_cycle[0][SIDE_RX][FLIT_RETRY_REQ];
+endtask
+
+// Rewind in the link reset cycle
+// A measures the cycle of the rewind behind its first new flit, and in the next round is link
+// reset in that cycle. Rounds step through the phases of the request against A's boundaries
+// and stop at the first that meets the case.
+task automatic test_rewind_at_link_reset();
+  int phase;
+  int hit_phase = -1;
+  int seq;
+  int offset;
+  int hits_before;
+  longint first;
+  longint request_last;
+  logic [31:0] replays;
+  u_phy.stall_mode = u_phy.STALL_NONE;
+  error_bring_up();
+  send_and_settle(10, 10);
+  filter_start(0);
+
+  for (int round = 0; round < 4 && hit_phase < 0; round++) begin
+    phase = (round + 1) % 4;
+
+    // Measure the rewind
+    reg_read(0, ADDR_CNT_REPLAY, replays);
+    corner_rewind_cycle = -1;
+    request_behind_new_flit(phase, 0, seq, first, request_last);
+    offset = int'(corner_rewind_cycle - first);
+    $display("[cycle %0d] round %0d: phase %0d, flit %0d first sent in cycle %0d, request's last beat %0d cycles later, rewind %0d cycles later%s",
+             cycle, round, phase, seq, first, request_last - first, offset,
+             corner_rewind_written ? " with its last beat written" : "");
+    wait_quiet_delivery(5000);
+    reg_expect(0, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, replays + 1, "one replay per request");
+    if (corner_rewind_cycle < first || !corner_rewind_written) continue;
+
+    // Link reset A in the rewind cycle
+    reg_read(0, ADDR_CNT_REPLAY, replays);
+    hits_before = corner_hits[CORNER_REWIND_AT_LINK_RESET];
+    corner_rewind_cycle = -1;
+    request_behind_new_flit(phase, offset, seq, first, request_last);
+    $display("[cycle %0d] round %0d: flit %0d first sent in cycle %0d, request's last beat %0d cycles later, link reset in cycle %0d, rewind in cycle %0d",
+             cycle, round, seq, first, request_last - first, first + offset, corner_rewind_cycle);
+    reg_expect(0, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, replays, "no replay counted at the link reset");
+    reg_expect(0, ADDR_LINK_STATUS, 32'hFFFF_0020, 32'h0000_0020,
+               "A fresh with its pointers at zero");
+    if (corner_hits[CORNER_REWIND_AT_LINK_RESET] > hits_before) hit_phase = phase;
+    else $display("[cycle %0d] round %0d: the link reset missed the rewind", cycle, round);
+    corner_link_back("A's link reset");
+  end
+  filter_stop(0);
+  $display("[cycle %0d] rewind met the link reset at phase %0d", cycle, hit_phase);
+  expect_that(hit_phase >= 0, "no rewind met A's link reset cycle");
+
+  // Replay a flit from the cleared buffer
+  reg_read(0, ADDR_CNT_REPLAY, replays);
+  replay_from_request(seq, first);
+  settle_replay();
+  reg_expect(0, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, replays + 1, "one replay after the link resets");
+  reg_expect(0, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 0, "no fatal error at A");
+endtask
+
 task automatic run_corners(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -602,6 +961,9 @@ task automatic run_corners(input string name, output bit found);
     "cov_fatal_causes_together": corner_test = 4;
     "rst_link_reset_after_fatal": corner_test = 5;
     "cov_ecc_write_at_clear": corner_test = 6;
+    "cov_delivery_at_link_reset": corner_test = 7;
+    "cov_success_outside_active": corner_test = 8;
+    "cov_rewind_at_link_reset": corner_test = 9;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -643,5 +1005,23 @@ end
 initial begin
   wait (corner_test == 6);
   test_ecc_write_at_clear();
+  corner_finished = 1'b1;
+end
+
+initial begin
+  wait (corner_test == 7);
+  test_delivery_at_link_reset();
+  corner_finished = 1'b1;
+end
+
+initial begin
+  wait (corner_test == 8);
+  test_success_outside_active();
+  corner_finished = 1'b1;
+end
+
+initial begin
+  wait (corner_test == 9);
+  test_rewind_at_link_reset();
   corner_finished = 1'b1;
 end
