@@ -36,8 +36,12 @@ for unit in $units; do
   done
 done > "$candidates"
 
-[ -f "$table" ] || printf '# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL by make mutants, never to the product.\n# id\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
-next_id=$(grep -vc '^#' "$table" || true)
+[ -f "$table" ] || printf '# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL by make mutants, never to the product.\n# id\tfile\tline\tclass\told\tnew\ttest\tanchor\n' > "$table"
+next_id=$(awk -F'\t' '!/^#/ { n = substr($1, 2) + 0; if (n > last) last = n } END { print last + 0 }' "$table")
+
+# Find the lines of the rows already drawn, which edits since their draw may have moved
+taken=$(mktemp)
+python3 scripts/mutant_lines.py | awk -F'\t' '$3 != "gone" { print $2 "\t" $3 }' > "$taken"
 
 # Draw half control and half data lines, skipping lines already drawn
 half=$(( count / 2 ))
@@ -48,7 +52,7 @@ for class in control data; do
   [ "$want" -gt 0 ] || continue
   awk -F'\t' -v class="$class" '$4 == class' "$candidates" \
     | while IFS=$'\t' read -r unit file line cls; do
-        grep -qP "^[^#][^\t]*\t\Q$file\E\t$line\t" "$table" || printf '%s\t%s\t%s\t%s\n' "$unit" "$file" "$line" "$cls"
+        grep -qxF "$file"$'\t'"$line" "$taken" || printf '%s\t%s\t%s\t%s\n' "$unit" "$file" "$line" "$cls"
       done \
     | shuf --random-source=<(random_source "$seed-$class") -n "$want" >> "$drawn" || true
 done
@@ -65,9 +69,12 @@ while IFS=$'\t' read -r unit file line class; do
   new=${pick#*$'\t'}
   old_line=$(printf '%s' "$text" | sed 's/^[[:space:]]*//')
   new_line=$(printf '%s' "$old_line" | awk -v o="$old" -v n="$new" '{ i = index($0, o); print substr($0, 1, i - 1) n substr($0, i + length(o)) }')
+  anchor=$(python3 scripts/mutant_lines.py --anchor "$file" "$line")
   next_id=$(( next_id + 1 ))
-  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" "$class" "$old_line" "$new_line" "unit_$unit" >> "$table"
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s%s\n' "$next_id" "$file" "$line" "$class" "$old_line" "$new_line" "unit_$unit" \
+    "${anchor:+$'\t'$anchor}" >> "$table"
   echo "draw: M$(printf '%02d' $next_id) $file:$line ($class)"
 done < "$drawn"
-rm -f "$candidates" "$drawn"
+rm -f "$candidates" "$drawn" "$taken"
+python3 scripts/mutant_lines.py > /dev/null
 echo "draw: table $table now holds $(grep -vc '^#' "$table") rows"

@@ -14,14 +14,16 @@ id=${1:?mutant id}
 build=$(mkdir -p "${BUILD_DIR:-$root/build/eqy}" && cd "${BUILD_DIR:-$root/build/eqy}" && pwd)/$id
 
 # Check the tools and the macro libraries
-for tool in eqy yosys; do
+for tool in eqy yosys python3; do
   command -v "$tool" > /dev/null || { echo "eqy: ERROR, $tool is not on PATH"; exit 2; }
 done
 [ -n "${FLOW_HOME:-}" ] || { echo "eqy: ERROR, FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts"; exit 2; }
 libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
 [ -f "$libs/fakeram7_256x256.lib" ] || { echo "eqy: ERROR, no macro library in $libs"; exit 2; }
 row=$(grep -P "^$id\t" "$root/dv/mutants/mutants.tsv") || { echo "eqy: ERROR, no row $id"; exit 2; }
-IFS=$'\t' read -r _ file line _ old new _ <<< "$row"
+IFS=$'\t' read -r _ file _ _ old new _ <<< "$row"
+found=$(python3 "$root/scripts/mutant_lines.py" "$id" | cut -f3) ||
+  { echo "eqy: ERROR, the rows do not resolve to one line each"; exit 2; }
 unit=$(basename "$file" .v)
 
 # Apply the fault to a copy of the RTL
@@ -29,11 +31,7 @@ rm -rf "$build"
 mkdir -p "$build/gate"
 cp -r "$root/rtl" "$build/gate/rtl"
 target=$build/gate/$file
-found=$(awk -v old="$old" -v want="$line" '
-  { text = $0; sub(/^[[:space:]]+/, "", text) }
-  text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = NR } }
-  END { if (at) print at }' "$target")
-[ -n "$found" ] || { echo "eqy: ERROR, line of $id is gone"; exit 2; }
+[ "$found" != gone ] || { echo "eqy: ERROR, line of $id is gone"; exit 2; }
 OLD="$old" NEW="$new" LINE="$found" perl -i -pe \
   'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' "$target"
 

@@ -25,6 +25,11 @@ build=$(cd "$build" && pwd)
 
 [ -f "$table" ] || { echo "mutants: FAIL, no table at $table"; exit 1; }
 command -v verilator > /dev/null || { echo "mutants: FAIL, verilator is not on PATH"; exit 1; }
+command -v python3 > /dev/null || { echo "mutants: FAIL, python3 is not on PATH"; exit 1; }
+
+# Resolve every row to one line before anything runs
+lines=$(python3 "$root/scripts/mutant_lines.py") ||
+  { echo "mutants: FAIL, the rows do not resolve to one line each"; exit 1; }
 
 # Build with the flags of make test and its object cache, so that a mutant
 # compiles only the generated files that its one changed line touches. That is
@@ -126,24 +131,17 @@ run_proof() {
 }
 
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local id=$1 file=$2 drawn=$3 line=$4 old=$5 new=$6 test=$7
   local work=$build/$id
   local start=$SECONDS
+  if [ "$line" = gone ]; then
+    echo "$id LINE_GONE $file:$drawn"
+    return
+  fi
   copy_tree "$work"
 
   # Apply the fault to the copy only
   local target=$work/src/$file
-  # Follow a line that moved: take the match nearest to the drawn number
-  local found
-  found=$(awk -v old="$old" -v want="$line" '
-    { text = $0; sub(/^[[:space:]]+/, "", text) }
-    text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = NR } }
-    END { if (at) print at }' "$target")
-  if [ -z "$found" ]; then
-    echo "$id LINE_GONE $file:$line"
-    return
-  fi
-  line=$found
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
     'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' "$target"
 
@@ -203,7 +201,7 @@ export -f run_one run_test run_formal run_proof copy_tree
 export build root time_limit proofs
 
 # Select the rows
-grep -v '^#' "$table" | while IFS=$'\t' read -r id file line class old new test; do
+grep -v '^#' "$table" | while IFS=$'\t' read -r id file drawn class old new test _; do
   unit=$(basename "$file" .v | sed 's/^tlr_//; s/_.*//')
   if [ "$units" != all ] && ! grep -qw "$unit" <<< "$units"; then
     continue
@@ -211,7 +209,8 @@ grep -v '^#' "$table" | while IFS=$'\t' read -r id file line class old new test;
   if [ "$ids" != all ] && ! grep -qw "$id" <<< "$ids"; then
     continue
   fi
-  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "${test_override:-$test}"
+  line=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' <<< "$lines")
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$drawn" "$line" "$old" "$new" "${test_override:-$test}"
 done > "$build/rows.tsv"
 
 # Start the rows with a proof first, because their proofs take longest
@@ -224,7 +223,7 @@ fi
 # Build the unmutated copy first so that the mutants start from a warm cache.
 # Rows that all name formal tasks need no testbench.
 start_all=$SECONDS
-if cut -f6 "$build/rows.tsv" | grep -qv '^formal:'; then
+if cut -f7 "$build/rows.tsv" | grep -qv '^formal:'; then
   echo "mutants: building the unmutated testbench"
   copy_tree "$build/original"
   (cd "$build/original/src" && BUILD_DIR="$build/original/tb" BUILD_JOBS=$jobs TB_BUILD_ONLY=1 \
@@ -239,7 +238,7 @@ fi
 
 echo "mutants: running $(wc -l < "$build/rows.tsv") of $(grep -vc '^#' "$table") rows with $jobs jobs (units: $units)"
 [ -z "$test_override" ] || echo "mutants: every selected row runs against $test_override instead of its own test"
-tr '\t\n' '\0\0' < "$build/rows.tsv" | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ |
+tr '\t\n' '\0\0' < "$build/rows.tsv" | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ |
   tee "$build/results.txt"
 
 # Count the verdicts
