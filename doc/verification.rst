@@ -2190,6 +2190,19 @@ and runs the row's test there, ``MUTANT_JOBS`` rows at a time. Rows are only
 appended, and a row leaves the table only when its line is gone or the fault no
 longer builds.
 
+A row keeps the line number of its draw, which later edits make stale, so the
+fault is placed by its old text. The old text must match exactly one line of
+the file, unless the row gives an anchor in its last column. An anchor is text
+found on exactly one line of the file, such as the branch or the comment above
+the drawn line, and the fault then goes on the first match of the old text
+below it. ``scripts/mutant_lines.py`` resolves every row before anything is
+built, and the run fails at once when a row matches more than one line without
+an anchor, when its anchor is on no line or on more than one, or when two rows
+resolve to one line. You can run it alone to see each row's line. A row whose
+old text is on no line ends as ``LINE_GONE``. ``scripts/draw_mutants.sh`` skips
+the lines of the rows already drawn and gives a new row whose text is not unique
+the nearest line above it whose text is on no other line as its anchor.
+
 Each copy is built with the flags of ``make test`` and through its object cache
 (``ccache`` in ``build/ccache``), with one object per generated file. The
 precompiled header is taken from the cache too, unchanged, so the files
