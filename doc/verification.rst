@@ -319,7 +319,8 @@ events they caused.
        ``err_ecc_double_whole_flit``
      - ``c_ecc_uncorrectable_replay``, ``c_poison_sent``, ``c_fatal_ecc``
    * - Four failed requests, or a non-fresh init timeout
-     - ``err_retrain_fatal``, ``case_init_timeout``
+     - ``err_retrain_fatal``, ``case_init_timeout``, ``err_init_timeout_tries``,
+       ``err_init_timeout_write``
      - ``c_retrain_after_four_tries``, ``c_retrain_init_timeout``
    * - Fatal cause 1, retry failed after the second retrain
      - ``err_retrain_fatal``
@@ -738,6 +739,64 @@ after the answer. No assertion fires, and the cycle watchdog is not reached.
      - 158
      - fails in cycle 1723: the same check, end B fatal from cycle 1692 after
        the answer in cycle 1691
+
+Init timeouts
+-------------
+
+The two tests below drive end A's ``s_phy_rx`` themselves, in place of the
+channel from B, and send A single flits in chosen cycles. While they do, B's
+retry timeout is set to 65,535 cycles. A flit of A's that is cut as A leaves
+active opens a retry at B, and B's retrain would otherwise take A's link down.
+
+``err_init_timeout_tries`` checks that the tries of a retry start from zero at
+a retrain caused by an init timeout, also when the exchange completes in the
+cycle after the timeout. A has a retry timeout of 100 cycles and an init
+timeout of 200, and its PHY never stalls. Each round resets both ends and
+brings them up. A then receives an idle flit three numbers ahead of its
+expected number, which opens a retry, and a non-fresh ``phase`` 0 init flit,
+which sends it back to init. A non-fresh ``phase`` 1 init flit follows, with
+its last beat 196 to 208 cycles after that of the ``phase`` 0 flit, one offset
+per round. Where A raises ``phy_retrain_req`` before it has sent a flit other
+than init, the test completes the next exchange with init flits of its own and
+sends nothing more. The test fails unless:
+
+- A sends exactly three retry requests between the end of that retrain and its
+  next ``phy_retrain_req``, each for its expected number;
+- the second and third requests, and then the retrain request, each follow the
+  request before them by 98 to 108 cycles, counted from first beats (a request
+  counts as sent when it is chosen, up to two cycles before its first beat);
+- A counts two retrains in ``CNT_RETRAIN`` and B none.
+
+The bound checker of the local retry machine shows an activation in a cycle in
+which ``phy_retrain_req`` is high. This happens only when the verdict on the
+``phase`` 1 flit lands in the cycle after the timeout. The test prints the
+offset of that round, and it fails if no round reached it, if the round five
+cycles later did not time out before the ``phase`` 1 flit arrived, or if the
+first round timed out. The gate-level build keeps no checker names, so the test
+fails there.
+
+``err_init_timeout_write`` checks that a write to ``INIT_TIMEOUT`` applies at
+once during a non-fresh exchange. In each of two rounds a non-fresh ``phase`` 0
+init flit sends A back to init with ``INIT_TIMEOUT`` at 4096, and nothing more
+reaches A. The access phase of a write to ``INIT_TIMEOUT`` is placed 2,000
+cycles after the flit's last beat. The test fails unless:
+
+- after a write of 1000, which the exchange has already passed,
+  ``phy_retrain_req`` rises within 10 cycles of the access phase;
+- after a write of 3000, it rises 3,000 to 3,010 cycles after the flit's last
+  beat (the 10 cycles cover the receive pipeline, the register write and the
+  request register);
+- the link comes back with one more retrain at A and none at B.
+
+On seed 161 the exchange completes at offsets 196 to 200, and A turns active in
+its escalation at offset 201. From offset 201 on, the retrain request rises 204
+cycles after the ``phase`` 0 flit, and after the next retrain the three
+requests leave 104 cycles apart and the retrain request follows the third
+after 99 cycles. On seed 162 the retrain request rises 3 cycles after the write
+of 1000 and 3,004 cycles after the flit in the round that writes 3000. Run by
+hand, ``err_init_timeout_tries`` also passed on seeds 1 to 3 at a 9-cycle
+channel, and ``err_init_timeout_write`` on seeds 1 to 3 at a 150-cycle channel
+with random stalls.
 
 Single-cycle corners
 --------------------

@@ -1709,6 +1709,366 @@ task automatic test_retrain_first_cycle();
   expect_healthy("retrain first cycle");
 endtask
 
+// Drive A's s_phy_rx from the test instead of the channel from B
+logic [511:0] drive_beat;
+longint drive_last_cycle = -1;
+
+// Tell whether the channel to A presents a first beat or nothing in this cycle. Read the delay
+// line, because the forced net also masks the channel's output.
+function automatic bit channel_boundary_a();
+  int index;
+  index = (u_chan_ba.head + 1025 - u_chan_ba.delay) % 1024;
+  return !u_chan_ba.line_valid[index] || u_chan_ba.line_sof[index];
+endfunction
+
+// Take over at a flit boundary of the channel, so that A sees no partial flit
+task automatic drive_hold();
+  int waited = 0;
+  @(negedge clk);
+  while (!channel_boundary_a() && waited < 100) begin
+    @(negedge clk);
+    waited++;
+  end
+  expect_that(waited < 100, "no flit boundary on the way to A");
+
+  // Mark A's receiver as forged for the pair checkers, as the receive filter does
+  filter_on[0] = 1'b1;
+  drive_beat = '0;
+  force phy_rx_data_a = drive_beat;
+  force phy_rx_sof_a = 1'b0;
+  force phy_rx_valid_a = 1'b0;
+endtask
+
+// Give s_phy_rx back to the channel. Call it only while A drops received beats (link down or
+// retrain), because the channel can be partway through a flit.
+task automatic drive_release();
+  release phy_rx_data_a;
+  release phy_rx_sof_a;
+  release phy_rx_valid_a;
+  filter_on[0] = 1'b0;
+endtask
+
+// Send one flit to A in four consecutive cycles and note the cycle of its last beat
+task automatic drive_flit(input bit [2047:0] flit);
+  for (int beat = 0; beat < 4; beat++) begin
+    @(negedge clk);
+    drive_beat = flit[512*beat+:512];
+    force phy_rx_data_a = drive_beat;
+    if (beat == 0) force phy_rx_sof_a = 1'b1;
+    else force phy_rx_sof_a = 1'b0;
+    force phy_rx_valid_a = 1'b1;
+  end
+  drive_last_cycle = cycle;
+  @(negedge clk);
+  force phy_rx_sof_a = 1'b0;
+  force phy_rx_valid_a = 1'b0;
+endtask
+
+// Count the flits other than init flits that an end has sent
+function automatic int sent_other(int e);
+  int count = 0;
+  for (int t = FLIT_PROTOCOL; t < FLIT_INIT; t++) count += watch_count[e][SIDE_TX][t];
+  return count;
+endfunction
+
+// Wait for A's phy_retrain_req to reach a level
+task automatic wait_retrain_a(input bit level, input int timeout, input string what);
+  int waited = 0;
+  while (u_a.phy_retrain_req != level && waited < timeout) begin
+    @(negedge clk);
+    waited++;
+  end
+  expect_that(u_a.phy_retrain_req == level, $sformatf(
+              "timeout after %0d cycles waiting for %s", timeout, what));
+endtask
+
+// Hold back B's own retry. A flit of A's cut when A leaves active opens one, and its retrain
+// would take A's link down.
+localparam int PEER_RETRY_TIMEOUT = 16'hFFFF;
+
+// Retry tries after an init timeout that meets the end of the exchange
+localparam int TRIES_RETRY_TIMEOUT = 100;
+localparam int TRIES_INIT_TIMEOUT = 200;
+localparam int TRIES_FIRST_OFFSET = 196;
+localparam int TRIES_LAST_OFFSET = 208;
+
+// Time the requests by their first beats. A request counts as sent when it is chosen, which can
+// be up to two cycles before its first beat, and the next one waits for a flit boundary.
+localparam int TRIES_EARLY = 2;
+localparam int TRIES_SLACK = 8;
+
+// Flag an activation of A in a cycle with its retrain request high, which only the checker's
+// inputs show. The netlist keeps no checker, so its build never flags one and the test fails.
+bit tries_watch = 1'b0;
+int tries_races = 0;
+
+`ifndef TLR_NETLIST
+always @(negedge clk) begin
+  if (tries_watch && u_a.u_lrsm.u_sva.link_activate && u_a.u_lrsm.u_sva.phy_retrain_req) begin
+    tries_races++;
+    $display("[cycle %0d] A turns active with its retrain request high", cycle);
+  end
+end
+`endif
+
+// One round: a retry opened by an idle flit three numbers ahead, a peer's phase 0 init flit, and
+// its phase 1 flit with its last beat a given number of cycles after the phase 0 flit's
+task automatic tries_round(input int offset, output bit timed_out, output bit plain,
+                           output bit race);
+  int expected;
+  int next;
+  int requests;
+  int counted;
+  int races;
+  int sent;
+  int inits;
+  int gap;
+  string note;
+  longint phase0_cycle;
+  longint phase1_cycle;
+  longint rise;
+  longint fall;
+  longint active_cycle;
+  longint last_request;
+  string what;
+  what = $sformatf("offset %0d", offset);
+  error_bring_up();
+  reg_write(0, ADDR_RETRY_TIMEOUT, TRIES_RETRY_TIMEOUT);
+  reg_write(0, ADDR_INIT_TIMEOUT, TRIES_INIT_TIMEOUT);
+  reg_write(1, ADDR_RETRY_TIMEOUT, PEER_RETRY_TIMEOUT);
+  wait_cycles(20);
+  expected = u_ref_a.rx_expected;
+  next = u_ref_a.wr_ptr;
+  drive_hold();
+  wait_cycles(20);
+
+  // Open a retry at A
+  requests = watch_count[0][SIDE_TX][FLIT_RETRY_REQ];
+  drive_flit(control_flit(FLIT_IDLE, expected + 3, 0, 1'b0));
+  wait_flits(0, SIDE_TX, FLIT_RETRY_REQ, requests + 1, 50, {what, ": A's retry request"});
+  expect_that(watch_last_seq[0][SIDE_TX][FLIT_RETRY_REQ] == expected, $sformatf(
+              "%s: A asked for %0d, expected %0d", what, watch_last_seq[0][SIDE_TX][FLIT_RETRY_REQ],
+              expected));
+
+  // Send A back to init and place the peer's phase 1 flit. Count A's flits other than init from
+  // its first init flit on, because a flit that A had started before the phase 0 flit still ends.
+  races = tries_races;
+  inits = watch_count[0][SIDE_TX][FLIT_INIT];
+  sent = sent_other(0);
+  tries_watch = 1'b1;
+  drive_flit(init_flit(next, 1'b0, 1'b0));
+  phase0_cycle = drive_last_cycle;
+  for (int waited = 0; waited < offset - 5; waited++) begin
+    @(negedge clk);
+    if (watch_count[0][SIDE_TX][FLIT_INIT] == inits) sent = sent_other(0);
+  end
+  expect_that(watch_count[0][SIDE_TX][FLIT_INIT] > inits, {what, ": A sent no init flit"});
+  drive_flit(init_flit(next, 1'b0, 1'b1));
+  phase1_cycle = drive_last_cycle;
+  expect_that(phase1_cycle - phase0_cycle == offset, $sformatf(
+              "%s: phase 1 flit %0d cycles after the phase 0 flit", what,
+              phase1_cycle - phase0_cycle));
+  wait_cycles(40);
+  tries_watch = 1'b0;
+
+  // Sort the round by what reached the ports first
+  timed_out = case_retrain_cycle > phase0_cycle;
+  race = tries_races > races;
+  plain = timed_out && case_retrain_cycle < phase1_cycle;
+  if (!timed_out) begin
+    $display("[cycle %0d] %s: exchange complete, no retrain request", cycle, what);
+    expect_that(sent_other(0) > sent, {what, ": A neither turned active nor retrained"});
+    u_phy.link_drop(20);
+    wait_cycles(2);
+    drive_release();
+    return;
+  end
+  if (race) note = ", A turned active in its escalation";
+  else note = "";
+  $display("[cycle %0d] %s: retrain request %0d and %0d cycles after the phase 0 and 1 flits%s",
+           cycle, what, case_retrain_cycle - phase0_cycle, case_retrain_cycle - phase1_cycle, note);
+  expect_that(sent_other(0) == sent, {what, ": A sent a flit other than init before it retrained"});
+
+  // Answer the retrain and complete the next exchange
+  wait_retrain_a(1'b0, u_phy.retrain_cycles + 100, {what, ": the answer to A's retrain"});
+  fall = cycle;
+  requests = watch_count[0][SIDE_TX][FLIT_RETRY_REQ];
+  inits = watch_count[0][SIDE_TX][FLIT_INIT];
+  wait_flits(0, SIDE_TX, FLIT_INIT, inits + 1, 100, {what, ": A's init flit after the retrain"});
+  sent = sent_other(0);
+  drive_flit(init_flit(next, 1'b0, 1'b0));
+  wait_cycles(8);
+  drive_flit(init_flit(next, 1'b0, 1'b1));
+  while (sent_other(0) == sent && cycle < fall + TRIES_INIT_TIMEOUT) @(negedge clk);
+  active_cycle = cycle;
+  expect_that(sent_other(0) > sent, {what, ": A not active after the exchange"});
+  $display("[cycle %0d] %s: A active after the retrain", cycle, what);
+
+  // Time each request up to the next retrain request
+  counted = 0;
+  last_request = active_cycle;
+  rise = case_retrain_cycle;
+  while (case_retrain_cycle == rise && cycle < active_cycle + 6 * TRIES_RETRY_TIMEOUT) begin
+    @(negedge clk);
+    if (watch_count[0][SIDE_TX][FLIT_RETRY_REQ] > requests + counted) begin
+      counted++;
+      gap = int'(watch_first_sof_cycle[0][SIDE_TX] - last_request);
+      last_request = watch_first_sof_cycle[0][SIDE_TX];
+      $display("[cycle %0d] %s: request %0d for %0d, %0d cycles after the %s", cycle, what,
+               counted, watch_last_seq[0][SIDE_TX][FLIT_RETRY_REQ], gap,
+               counted == 1 ? "activation" : "one before");
+      expect_that(watch_last_seq[0][SIDE_TX][FLIT_RETRY_REQ] == expected, $sformatf(
+                  "%s: request %0d asked for %0d, expected %0d", what, counted,
+                  watch_last_seq[0][SIDE_TX][FLIT_RETRY_REQ], expected));
+      if (counted > 1)
+        expect_that(gap >= TRIES_RETRY_TIMEOUT - TRIES_EARLY &&
+                        gap <= TRIES_RETRY_TIMEOUT + TRIES_SLACK, $sformatf(
+                    "%s: request %0d %0d cycles after the one before, expected %0d to %0d", what,
+                    counted, gap, TRIES_RETRY_TIMEOUT - TRIES_EARLY,
+                    TRIES_RETRY_TIMEOUT + TRIES_SLACK));
+    end
+  end
+  expect_that(case_retrain_cycle > rise, $sformatf(
+              "%s: no retrain request within %0d cycles of the activation", what,
+              6 * TRIES_RETRY_TIMEOUT));
+  gap = int'(case_retrain_cycle - last_request);
+  $display("[cycle %0d] %s: retrain request after %0d requests, %0d cycles after the last",
+           cycle, what, counted, gap);
+  expect_that(counted == 3, $sformatf(
+              "%s: %0d retry requests between the init replay and the retrain, expected 3", what,
+              counted));
+  expect_that(gap >= TRIES_RETRY_TIMEOUT - TRIES_EARLY && gap <= TRIES_RETRY_TIMEOUT + TRIES_SLACK,
+              $sformatf("%s: retrain request %0d cycles after the last one, expected %0d to %0d",
+                        what, gap, TRIES_RETRY_TIMEOUT - TRIES_EARLY,
+                        TRIES_RETRY_TIMEOUT + TRIES_SLACK));
+  reg_expect(0, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 2, {what, ": the init timeout and four tries"});
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, {what, ": no retrain at B"});
+  drive_release();
+endtask
+
+// Sweep the phase 1 flit across A's init timeout. Each retrain must be followed by the init
+// replay and three requests, both where A turns active in its escalation cycle and where the
+// flit arrives five cycles later.
+task automatic test_init_timeout_tries();
+  int race_offset = -1;
+  int timeouts = 0;
+  bit timed_out[int];
+  bit plain[int];
+  bit race;
+  u_phy.stall_mode = u_phy.STALL_NONE;
+  for (int offset = TRIES_FIRST_OFFSET; offset <= TRIES_LAST_OFFSET; offset++) begin
+    bit round_timed_out;
+    bit round_plain;
+    tries_round(offset, round_timed_out, round_plain, race);
+    timed_out[offset] = round_timed_out;
+    plain[offset] = round_plain;
+    if (round_timed_out) timeouts++;
+    if (race) begin
+      if (race_offset < 0) race_offset = offset;
+      $display("[cycle %0d] race offset %0d", cycle, offset);
+    end
+    wait_cycles(u_chan_ab.delay + 100);
+  end
+
+  $display("init timeout tries: %0d of %0d offsets timed out, race at offset %0d", timeouts,
+           TRIES_LAST_OFFSET - TRIES_FIRST_OFFSET + 1, race_offset);
+  expect_that(race_offset >= 0, "no offset made A turn active in its escalation cycle");
+  if (race_offset < 0) return;
+  expect_that(race_offset + 5 <= TRIES_LAST_OFFSET && plain[race_offset+5], $sformatf(
+              "offset %0d, five cycles after the race, was not a plain init timeout",
+              race_offset + 5));
+  expect_that(!timed_out[TRIES_FIRST_OFFSET], $sformatf(
+              "offset %0d timed out, so the sweep starts too late", TRIES_FIRST_OFFSET));
+endtask
+
+// INIT_TIMEOUT written during a non-fresh exchange
+// Round 0 writes a value the exchange has already run past, round 1 one it has not reached.
+localparam int TIMEOUT_WRITE_AT = 2000;
+
+// Allow the register write, the timer compare and the request register, plus the receive
+// pipeline where the timeout is measured from the phase 0 flit
+localparam int TIMEOUT_WRITE_SLACK = 10;
+
+task automatic test_init_timeout_write();
+  int written;
+  int elapsed;
+  int late;
+  longint start;
+  longint write_cycle;
+  logic [31:0] status;
+  logic [31:0] unused;
+  bit slverr;
+  error_bring_up();
+  reg_expect(0, ADDR_INIT_TIMEOUT, 32'hFFFF_FFFF, 4096, "INIT_TIMEOUT reset value");
+  send_and_settle(20, 20);
+
+  for (int round = 0; round < 2; round++) begin
+    int next;
+    written = round == 0 ? 1000 : 3000;
+    next = u_ref_a.wr_ptr;
+
+    // Send A back to init with a phase 0 flit and nothing after it
+    reg_write(1, ADDR_RETRY_TIMEOUT, PEER_RETRY_TIMEOUT);
+    drive_hold();
+    wait_cycles(20);
+    drive_flit(init_flit(next, 1'b0, 1'b0));
+    start = drive_last_cycle;
+    wait_cycles(50);
+    reg_read(0, ADDR_LINK_STATUS, status);
+    $display("[cycle %0d] round %0d: phase 0 flit in cycle %0d, LINK_STATUS %08h", cycle, round,
+             start, status);
+    expect_that(status[2:0] == STATE_INIT && !status[5], $sformatf(
+                "round %0d: A LINK_STATUS %08h, expected non-fresh init", round, status));
+
+    // Lower INIT_TIMEOUT partway through the exchange
+    u_apb_a.transfer_at(start + TIMEOUT_WRITE_AT, 1'b1, ADDR_INIT_TIMEOUT, written, 4'hF, unused,
+                        slverr);
+    write_cycle = u_apb_a.last_access_cycle;
+    expect_that(!slverr && write_cycle == start + TIMEOUT_WRITE_AT, $sformatf(
+                "round %0d: INIT_TIMEOUT write in cycle %0d (pslverr %0d), wanted %0d", round,
+                write_cycle, slverr, start + TIMEOUT_WRITE_AT));
+    expect_that(case_retrain_cycle <= start, $sformatf(
+                "round %0d: retrain request in cycle %0d, before the write", round,
+                case_retrain_cycle));
+    $display("[cycle %0d] round %0d: INIT_TIMEOUT = %0d written in cycle %0d", cycle, round,
+             written, write_cycle);
+
+    // Time the retrain request
+    while (case_retrain_cycle <= start && cycle < start + 4096 + 100) @(negedge clk);
+    elapsed = int'(case_retrain_cycle - start);
+    late = int'(case_retrain_cycle - write_cycle);
+    if (case_retrain_cycle <= start) begin
+      tb_fail($sformatf("round %0d: no retrain request within %0d cycles of the phase 0 flit",
+                        round, 4096 + 100));
+    end else begin
+      $display("[cycle %0d] round %0d: retrain request %0d cycles in, %0d after the write", cycle,
+               round, elapsed, late);
+    end
+    if (round == 0) begin
+      expect_that(case_retrain_cycle > start && late >= 0 && late <= TIMEOUT_WRITE_SLACK &&
+                      elapsed <= 4096, $sformatf(
+                  "round %0d: retrain request %0d cycles after the write of %0d, expected 0 to %0d",
+                  round, late, written, TIMEOUT_WRITE_SLACK));
+    end else begin
+      expect_that(case_retrain_cycle > start && elapsed >= written && elapsed <= written +
+                      TIMEOUT_WRITE_SLACK, $sformatf(
+                  "round %0d: retrain request %0d cycles into the exchange, expected %0d to %0d",
+                  round, elapsed, written, written + TIMEOUT_WRITE_SLACK));
+    end
+
+    // Let the retrain run its exchange with B
+    drive_release();
+    wait_state(0, STATE_ACTIVE, 10000, "A after the retrain");
+    wait_state(1, STATE_ACTIVE, 10000, "B after A's retrain");
+    reg_expect(0, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, round + 1, "one retrain at A per round");
+    reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 0, "no retrain at B");
+    reg_write(0, ADDR_INIT_TIMEOUT, 4096);
+    reg_write(1, ADDR_RETRY_TIMEOUT, 512);
+    send_and_settle(20, 20);
+  end
+  expect_healthy("init timeout write");
+endtask
+
 string error_request = "";
 int error_test = 0;
 bit error_finished = 1'b0;
@@ -1746,6 +2106,8 @@ task automatic run_error(input string name, output bit found);
     "err_retry_across_wrap": error_test = 28;
     "err_ecc_double_whole_flit": error_test = 29;
     "err_retrain_first_cycle": error_test = 30;
+    "err_init_timeout_tries": error_test = 31;
+    "err_init_timeout_write": error_test = 32;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -1933,5 +2295,17 @@ end
 initial begin
   wait (error_test == 30);
   test_retrain_first_cycle();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 31);
+  test_init_timeout_tries();
+  error_finished = 1'b1;
+end
+
+initial begin
+  wait (error_test == 32);
+  test_init_timeout_write();
   error_finished = 1'b1;
 end
