@@ -214,10 +214,11 @@ The models in ``model/`` found the faults below beyond those already listed.
 Closure findings
 ----------------
 
-The random soak, the coverage closure tests, the proofs and a probe of the
-testbench's PHY model found faults in the RTL after the block was complete.
-None loses, duplicates or reorders a flit. C3 hangs the link, and C7 can turn
-a recovery into a fatal error. The response
+The random soak, the coverage closure tests, the proofs, a probe of the
+testbench's PHY model and directed cases worked through the retry and init
+timers found faults in the RTL after the block was complete. None loses,
+duplicates or reorders a flit. C3 hangs the link, and C7 and C8 can turn a
+recovery into a fatal error. The response
 stages of the P7 proof found no hang that a reset trace reaches (see the proofs
 document).
 
@@ -319,3 +320,31 @@ document).
      - ``quiet_soak`` seed 6002 with ``+QUIET_RECOVER``, whose reference model
        finds no cause for end A's fatal error in cycle 15,211 before the
        repair
+   * - C8
+     - A retry is open and the end is sent back to init. The peer's phase 1
+       flit completes the non-fresh exchange in the cycle after its init
+       timeout expired, because the timeout is reported a cycle late. The
+       retry machine escalates to a retrain, and the link is active for one
+       cycle before it leaves. The retry machine took that activation as the
+       init replay, so the retrain started its tries at one, and only two
+       retry requests followed the next init replay before the next retrain.
+     - medium
+     - ``tlr_lrsm`` leaves an activation uncounted while its retrain request
+       is set, because the link leaves in the next cycle and sends no replay.
+       Assertions ``a_activate_seen`` and ``a_activate_timer`` exclude that
+       cycle as well.
+     - ``err_init_timeout_tries`` (seed 161), which finds two requests where
+       three are due at the race offset before the repair, and assertion
+       ``a_timer_sent`` of ``tlr_lrsm_sva``
+   * - C9
+     - Software lowers ``INIT_TIMEOUT`` during a non-fresh exchange that has
+       already run longer than the new value. ``tlr_init`` compared its
+       up-counting timer for equality with the register, so the exchange
+       timed out only after the 20-bit counter wrapped, about 2\ :sup:`20`
+       cycles later.
+     - low
+     - The timer is compared by magnitude, so a write applies at once. The
+       retry timer and the hold-off load their register when they start and
+       had no such case.
+     - ``err_init_timeout_write`` (seed 162), which finds no retrain request
+       within 4,196 cycles of the exchange's start before the repair
