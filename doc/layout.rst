@@ -369,30 +369,20 @@ the flow's buffers and without fillers. Area includes the macros, and
 utilization is taken over the core. Slacks are in picoseconds, from the routed
 layout with its extracted parasitics. The run time adds up the flow's steps
 and the peak memory is that of the largest step, on a shared 8-core machine.
-Every unit was laid out on the RTL of this state and on a port budget table
-with the same rows for it as the committed ``syn/unit_budget.tcl``, with the
-15 ps hold margin, and every row was timed by the corner script of this state,
-which records the constraints it applied.
-``tlr_rbuf`` was laid out again with five threads after the replay FIFO's
-indices learned to wrap at its depth, beside proofs and simulations at a load
-average of about 14, by ``make pnr UNITS=tlr_rbuf``, whose table lists only
-that unit, so the table below takes the other six rows from the earlier run
-of their unchanged RTL. In that earlier run ``tlr_rx``, ``tlr_rbuf`` and
-``tlr_tx`` were laid out at the same time with four, three and two threads. The detailed routing of ``tlr_rx`` was held back
-until that of ``tlr_rbuf`` had finished, because the two together need more
-memory than the machine has, and was then run again from global routing with
-seven threads. Its run time counts only the second attempt. ``tlr_init`` was
-laid out again, with two threads, after its retrain repair. The other three
-small units ran one at a time with one thread. ``tlr_lrsm`` was laid out again
-with one thread by ``make pnr UNITS=tlr_lrsm`` after the retrain request was
-gated at the top's port, on the table written with ``--keep``, beside the flat
-top's global routing (362 cells, +30.0 ps WC setup), and once more after its
-retry machine learned to count a success outside the active state, beside
-the proofs and tests of ``.ci/run``. The table gives the second layout. The
-other six units were timed against the table before it, whose rows for them
-are the same. Their summaries record that table's
-CRC, so ``make pnr`` reports them as timed against other constraints until it
-is run again over their build folders, which times them without a new layout.
+Every unit was laid out on the RTL of this state and on the committed
+``syn/unit_budget.tcl``, with the 15 ps hold margin, into one build folder,
+and the table script timed all seven against that table. The units ran side
+by side on the shared 8-core machine, beside tests, proofs and synthesis, at a
+load average of about 15 to 30. ``tlr_rbuf`` had four threads, ``tlr_tx`` two,
+and ``tlr_rrsm``, ``tlr_csr``, ``tlr_lrsm`` and ``tlr_init`` one each.
+``tlr_rx`` was taken to global routing with two threads beside them. Its
+detailed routing waited until that of ``tlr_rbuf`` had finished, because the
+two together need more memory than the machine has, and then ran with six
+threads. Each unit was laid out by ``make pnr UNITS=...`` except the first
+part of ``tlr_rx``, which ran the flow's ``grt`` target with the same
+variables, and the table was printed over the build folder by
+``scripts/pnr_table.py``. The five units whose RTL has not changed since
+their layouts before gave the same cells, area and slacks as then.
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -420,8 +410,8 @@ is run again over their build folders, which times them without a new layout.
      - +10.1
      - 0
      - 0
-     - 103
-     - 12.3
+     - 77
+     - 11.8
      - Per port
    * - ``tlr_rbuf``
      - 23,344 and 4 macros
@@ -433,8 +423,8 @@ is run again over their build folders, which times them without a new layout.
      - +22.4
      - 0
      - 0
-     - 112
-     - 11.3
+     - 71
+     - 11.2
      - Per port
    * - ``tlr_tx``
      - 15,373
@@ -446,7 +436,7 @@ is run again over their build folders, which times them without a new layout.
      - +23.9
      - 0
      - 0
-     - 135
+     - 82
      - 5.8
      - Per port
    * - ``tlr_csr``
@@ -459,21 +449,21 @@ is run again over their build folders, which times them without a new layout.
      - +41.3
      - 0
      - 0
-     - 96
-     - 2.4
+     - 42
+     - 2.5
      - Per port
    * - ``tlr_lrsm``
-     - 363
-     - 40
-     - 49%
-     - +39.2
-     - +33.1
-     - +136.1
-     - +26.9
+     - 366
+     - 41
+     - 48%
+     - +36.3
+     - +28.4
+     - +132.7
+     - +24.8
      - 0
      - 0
-     - 4
-     - 1.2
+     - 12
+     - 0.9
      - Per port
    * - ``tlr_rrsm``
      - 696
@@ -485,36 +475,34 @@ is run again over their build folders, which times them without a new layout.
      - +31.6
      - 0
      - 0
-     - 34
+     - 14
      - 0.9
      - Per port
    * - ``tlr_init``
-     - 629
-     - 71
-     - 44%
-     - +136.6
-     - +42.1
-     - +231.9
-     - +30.4
+     - 667
+     - 73
+     - 45%
+     - +81.9
+     - +50.4
+     - +231.2
+     - +34.1
      - 0
      - 0
-     - 5
-     - 1.2
+     - 14
+     - 0.9
      - Per port
 
 Flat top
 ~~~~~~~~
 
 The flat ``tlr_top`` was taken to global routing by ``make pnr-top`` with two
-threads, in 48 minutes with a peak of 2.2 GB, on the RTL of this state before
-its retry machine learned to count a success outside the active state, a
-change inside ``tlr_lrsm`` that touches none of its ports. It has
-74,202 standard cells and the four macros, 16,966 um\ :sup:`2` and 42%
-utilization. Of its 74,206 instances, 65,109 carry a unit in their name, the
-four macros among them and the buffers that the flow put on a unit's own nets.
-The other 9,097 are tap cells, the clock tree and the buffers on top-level
-nets. The figures below are timing from the global routes, not from a routed
-layout.
+threads, in 26 minutes of flow steps with a peak of 2.2 GB, on the RTL of this
+state, beside the tail of the unit layouts. It has 72,059 standard cells and
+the four macros, 16,888 um\ :sup:`2` and 41% utilization. Of its instances,
+63,459 carry a unit in their name, the four macros among them and the buffers
+that the flow put on a unit's own nets. The other 8,604 are tap cells, the
+clock tree and the buffers on top-level nets. The figures below are timing
+from the global routes, not from a routed layout.
 
 .. list-table:: Flat top from global routes
    :header-rows: 1
@@ -523,39 +511,42 @@ layout.
      - Setup WS (ps)
      - Hold WS (ps)
    * - WC
-     - +91.6
-     - +42.8
+     - +47.8
+     - +27.5
    * - BC
-     - +419.2
-     - +19.8
+     - +413.2
+     - +15.1
 
 No path has negative slack, so the total negative slack is zero at both
-corners. The worst setup path runs from the ``rst_n`` input port, with the 30%
-budget of a top port, through ``tlr_rx`` and ``tlr_rrsm`` into the
-``head_data`` register of ``tlr_tx``, and its two crossings take 1.7 ps and
-1.2 ps. The 100 worst setup paths between units at each corner all start at
-``rst_n``. The worst setup path that a register launches has +336.6 ps at WC,
-from the ``ack_ptr`` register of ``tlr_rbuf`` through ``tlr_rrsm`` into the
-same ``head_data`` register, with crossings of 8.2 ps and 1.2 ps, and
-+1,049.2 ps at BC. The worst hold path between units has +98.2 ps at WC and
-+19.8 ps at BC, the latter from ``head_data_reg[484]`` of ``tlr_tx`` into the
-SRAM write data of ``tlr_rbuf``, with a crossing of 65.1 ps. The retrain
-request from the flop of ``tlr_lrsm`` reaches ``tlr_init`` in at most 3.8 ps
-and ``tlr_csr`` in 11.7 ps, and every path through it has at least +972.9 ps
-of setup slack.
+corners. The worst setup path at WC runs from the ``s_apb_paddr`` input
+through the read decode of ``tlr_csr`` to the ``s_apb_prdata`` output, a path
+between two pins of the block that no unit layout signs off with its wires
+(see the start of this document). The worst hold path at WC runs from the
+``s_phy_rx_data`` input into the input register of ``tlr_rx``. The worst
+setup path between units has +118.6 ps at WC and starts at the ``rst_n``
+input, through ``tlr_rx`` and ``tlr_rrsm`` into the ``head_data`` register of
+``tlr_tx``, with crossings of 1.3 ps and 0.4 ps. The worst setup path between
+units that a register launches has +288.3 ps at WC, from the ``wr_ptr``
+register of ``tlr_rbuf`` through ``tlr_rrsm`` into the same ``head_data``
+register, with crossings of 10.9 ps and 1.6 ps, and +1,053.0 ps at BC. The
+worst hold path between units has +102.0 ps at WC and +15.1 ps at BC, the
+latter from ``head_data_reg[339]`` of ``tlr_tx`` into the SRAM write data of
+``tlr_rbuf``, with a crossing of 23.0 ps. The retrain request from the flop of
+``tlr_lrsm`` reaches ``tlr_init`` in at most 6.3 ps and ``tlr_csr`` in
+12.9 ps.
 
 The RTL top has 1,227 bits that a unit output drives into another unit, and
-the layout has 1,219 nets between units with 2,893 unit input pins on them.
+the layout has 1,219 nets between units with 2,977 unit input pins on them.
 The counts differ because the flow removes the buffers that synthesis left on
 some of these nets, after which one gate drives two bits that carry the same
 value. Two crossings lie on no timed path, because a tie cell of ``tlr_init``
 holds their gate in ``tlr_csr`` constant.
 
-1,040 crossings on 496 nets take more than the 60 ps wire allowance. The
-longest takes 421.8 ps, from ``head_data_reg[382]`` of ``tlr_tx`` into the
-SRAM write data of ``tlr_rbuf``. No path through any of them is close to
+1,071 crossings on 502 nets take more than the 60 ps wire allowance. The
+longest takes 436.2 ps, from ``head_data_reg[282]`` of ``tlr_tx`` into a
+check-bit encoder of ``tlr_rbuf``. No path through any of them is close to
 failing, because the worst setup slack through a crossing over the allowance
-is +280.9 ps. A net that feeds several units is counted once for each pair
+is +295.1 ps. A net that feeds several units is counted once for each pair
 below.
 
 .. list-table:: Crossings over the 60 ps allowance
@@ -569,64 +560,70 @@ below.
      - Worst setup slack (ps)
    * - ``u_tx``
      - ``u_rbuf``
-     - 901
-     - 473
-     - 421.8
-     - +280.9
-   * - ``u_rbuf``
-     - ``u_rrsm``
-     - 59
-     - 15
-     - 118.0
-     - +352.3
+     - 946
+     - 480
+     - 436.2
+     - +330.0
    * - ``u_rbuf``
      - ``u_csr``
-     - 32
-     - 13
-     - 128.1
-     - +886.3
-   * - ``u_rx``
-     - ``u_tx``
-     - 21
-     - 6
-     - 111.8
-     - +1,332.9
+     - 33
+     - 12
+     - 118.8
+     - +912.8
+   * - ``u_rbuf``
+     - ``u_rrsm``
+     - 27
+     - 8
+     - 113.3
+     - +295.1
+   * - ``u_csr``
+     - ``u_init``
+     - 22
+     - 1
+     - 115.6
+     - +1,074.5
    * - ``u_init``
      - ``u_tx``
-     - 8
+     - 15
+     - 2
+     - 113.8
+     - +694.7
+   * - ``u_rrsm``
+     - ``u_rbuf``
+     - 11
      - 1
-     - 118.2
-     - +762.3
+     - 115.6
+     - +391.7
    * - ``u_rx``
      - ``u_lrsm``
      - 8
      - 4
-     - 107.0
-     - +1,366.1
-   * - ``u_rrsm``
-     - ``u_rbuf``
-     - 5
+     - 92.5
+     - +1,416.2
+   * - ``u_rx``
+     - ``u_csr``
+     - 3
+     - 3
+     - 88.2
+     - +1,356.3
+   * - ``u_rx``
+     - ``u_tx``
+     - 3
      - 1
-     - 116.4
-     - +473.5
-   * - ``u_init``
-     - ``u_rx``
-     - 2
-     - 1
-     - 119.2
-     - +853.4
+     - 91.4
+     - +1,404.2
    * - ``u_rbuf``
      - ``u_tx``
      - 2
      - 2
-     - 112.4
-     - +1,506.3
-   * - ``u_rx``
-     - ``u_csr``
-     - 2
-     - 2
-     - 107.0
-     - +1,322.0
+     - 117.2
+     - +1,507.9
+   * - ``u_csr``
+     - ``u_lrsm``
+     - 1
+     - 1
+     - 116.0
+     - +1,346.5
 
 Most of them are the write data from ``tlr_tx`` into ``tlr_rbuf``. Every data
 bit goes to the SRAM input and to several gates of the check-bit encoders, and
@@ -635,7 +632,7 @@ places for load and slew during placement. The other long crossings are
 control nets with many loads, such as ``ack_ptr`` from ``tlr_rbuf``. The 60 ps
 allowance therefore holds for a net with a few loads, but not for a net whose
 fan-out the flow buffers at the top level. The unit sign-off stays sound on
-this layout only because every path through such a net has at least 280.9 ps
+this layout only because every path through such a net has at least 295.1 ps
 of setup slack in the flat top. A budget that counted the fan-out
 buffers of a net, or an allowance derived from these figures, has not been
 tried.

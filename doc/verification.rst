@@ -1286,7 +1286,7 @@ a forging filter counted as a fault: its forged ``phase`` 0 init flit sends end
 A back to init, and B then opens a retry on the flit that A cut short.
 
 These figures were measured with the first form of the twin. With the present
-form, in the ``make test`` run of ``.ci/run`` on this state, every test passed
+form, in the ``make test`` run of ``.ci/run`` on Release 1.3, every test passed
 the twin, and the largest share was 56% (``soak`` seeds 1001 and 1003, 93 of
 165 and 88 of 156 cycles). ``c_quiet_late_retry`` was hit 1,954 times, in 76
 of the 144 top-level tests.
@@ -2162,7 +2162,7 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` in the run of
-``.ci/run`` on this state: 144 top-level test runs, every one passed, and six
+``.ci/run`` on this state: 149 top-level test runs, every one passed, and six
 runs of the replay buffer bench, with the one exclusion above.
 
 .. list-table::

@@ -81,13 +81,12 @@ simulated once) and `make mutants` beside the proofs. Each stage prints its
 lines under its own name, reports its own result and duration, and fails CI if
 it fails. A mutant is built with the flags and object cache of `make test`, so
 it compiles again only the generated files that its changed line touches.
-One run of `.ci/run` on a clean clone of this state with an empty HOME, on
-the 8-core machine, passed in 859 s after 1 s of package installation (lint
-and elab 3 s, testbench build 128 s, then formal 627 s, test and coverage
-728 s and mutants 715 s side by side). An earlier run on the code of this state
-before its last test clean-up, with the same figures for every test, passed in
-931 s while the gate-level checks of `make gls` shared the machine. The requirements' limit for CI is
-half an hour.
+One run of `.ci/run` on a clean clone of the code of this state with an empty
+HOME, on the 8-core machine, passed in 994 s after 4 s of package installation
+(lint and elab 4 s, testbench build 153 s, then formal 717 s, test and
+coverage 815 s and mutants 837 s side by side), while the flat top's global
+routing shared the machine. The requirements' limit for CI is half an
+hour.
 
 `make elab`, `make synth`, `make budget`, `make pnr`, `make pnr-top`,
 `make gls` and the equivalence proofs of `make mutants` read the flow and its
@@ -112,25 +111,24 @@ fails a test that misses one.
 | Bad copy's last beat to the good copy's last `m_rx` beat, single errors, 64-cycle channel | at most 168 cycles | 163 cycles worst over 581 single errors | `make test` (`soak_fill` and the seven `soak` seeds at 64 cycles each way) |
 | The same with both directions failing at once | at most 168 cycles | 160 cycles worst (26 samples in each of two seeds) | `make test` (`err_both_directions`) |
 | Random soak, 20 seeds of 20,000 to 24,000 flits each way with their own delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
-| Quiet-channel stress, 9 seeds of fault bursts and long quiet stretches at `RETRY_TIMEOUT` 1 to 32 | every flit delivered once, in order and intact, and no retry opening past the quiet-channel twin's settle time | 9 of 9 seeds pass; the twin's largest share of its settle time over the whole suite is 56% | `make test` (`quiet_soak`) |
-| Top-level and unit tests | every test passes | 144 of 144 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds. No test is listed as a known issue | `make test` |
+| Quiet-channel stress, 9 seeds of fault bursts and long quiet stretches at `RETRY_TIMEOUT` 1 to 32 | every flit delivered once, in order and intact, and no retry opening past the quiet-channel twin's settle time | 9 of 9 seeds pass; the twin's largest share of its settle time over the whole suite was 56% in the CI run of Release 1.3, not read again on this state | `make test` (`quiet_soak`) |
+| Top-level and unit tests | every test passes | 149 of 149 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds. No test is listed as a known issue | `make test` |
 | Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (646 of 646 lines) | `make coverage` |
 | Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (312 of 312 arms) | `make coverage` |
 | Cover points of the test plan | all hit | 90 of 90 | `make coverage` |
-| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 26 of 26 tasks pass in 627 s on two jobs: P1 proved by induction in each direction (marked flit) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the invariants of the two-part P7 proof proved by induction (`mark_control`), its two response stages bounded at 48 cycles from any state that meets them (`response_stage1`, 133 s, and `response_stage2`, 194 s), the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), the replay FIFO's order proved by induction at depths 1, 3, 4 and 5, and nine witness tasks reached, three of them the response part of P7 from its hardest starts | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 715 s. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
-| Deep proofs | every task passes | On Release 1.1, whose deep harness is this state's and whose RTL differs only in `tlr_lrsm`, 6 of 7 tasks pass in 4,197 s on two jobs, with the PHY answering a retrain request in any cycle of the request: P1 bounded at 60 cycles with both packers and faults from reset (`deep_bmc`, 705 s), witnesses of a delivery after a wrap, of a retry across one and of a flit delivered across a retrain, one lost flit costing no retrain with `RETRY_TIMEOUT` 8 (`deep_p7_single`), and P7 at depth 184 for a burst up to a retrain (`deep_p7_burst`, 2,030 s). `deep_p7`, P7 at depth 212, reached its limit of 4,200 s at step 75, so it fails | `make formal-deep` |
-| Cells after synthesis, ASAP7 | none set | 64,705 (64,701 standard cells, 4 macros) | `make synth` |
-| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +249.4 ps | `make synth` |
+| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 26 of 26 tasks pass in 717 s on two jobs: P1 proved by induction in each direction (marked flit) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the invariants of the two-part P7 proof proved by induction (`mark_control`), its two response stages bounded at 48 cycles from any state that meets them (`response_stage1`, 156 s, and `response_stage2`, 235 s), the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), the replay FIFO's order proved by induction at depths 1, 3, 4 and 5, and nine witness tasks reached, three of them the response part of P7 from its hardest starts | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 837 s. Every row is placed by its old text and, where that text is on more than one line, an anchor. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
+| Deep proofs | every task passes | On Release 1.1, whose deep harness is this state's and whose RTL differs in `tlr_lrsm` and `tlr_init`, 6 of 7 tasks pass in 4,197 s on two jobs, with the PHY answering a retrain request in any cycle of the request: P1 bounded at 60 cycles with both packers and faults from reset (`deep_bmc`, 705 s), witnesses of a delivery after a wrap, of a retry across one and of a flit delivered across a retrain, one lost flit costing no retrain with `RETRY_TIMEOUT` 8 (`deep_p7_single`), and P7 at depth 184 for a burst up to a retrain (`deep_p7_burst`, 2,030 s). `deep_p7`, P7 at depth 212, reached its limit of 4,200 s at step 75, so it fails | `make formal-deep` |
+| Cells after synthesis, ASAP7 | none set | 64,974 (64,970 standard cells, 4 macros) | `make synth` |
+| Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +279.7 ps | `make synth` |
 | Control outputs known after reset, netlist started from unknown state in Icarus | every cycle | 801 of 801 cycles | `make gls` |
-| `err_random` (seed 101) and `err_ecc_single` (seed 152) on the synthesized netlist | pass | pass (18,365 and 1,716 cycles) | `make gls` |
+| `err_random` (seed 101) and `err_ecc_single` (seed 152) on the synthesized netlist | pass | pass (18,814 and 1,716 cycles) | `make gls` |
 | Message model and escalation run | pass | pass (3.6 million and 1.6 million states, 182 s and 91 s) | `make model` |
 | Pipeline model | pass | pass (0.19 million states, 65 s) | `make model` |
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
 come from the run of `.ci/run` described above, on this state. `make synth`
-and `make gls` ran on the RTL of this state, `make gls` with the testbench
-before the reference model's acknowledge check joined it. `make formal-deep` was not run on this state. It
+and `make gls` ran on the RTL and testbench of this state. `make formal-deep` was not run on this state. It
 ran as a whole on the RTL and deep harness of Release 1.1, beside a layout run
 and other proofs at a load average of 12 to 16. Its
 script stopped before printing its table, because the script file was edited
@@ -151,7 +149,8 @@ FIFO's index wrap, adds seven generic gates before ABC. The same flow with
 every module kept (`SYNTH_HIERARCHICAL=1` and `SYNTH_MINIMUM_KEEP_SIZE=0` on
 the stock synthesis step) gives the same count for every unit of both
 releases, except `tlr_fifo`, which is 4 cells smaller in Release 1.1 (10,685
-against 10,689). This state, whose only RTL changes are in `tlr_lrsm`, gives 64,705.
+against 10,689). Release 1.3 gave 64,705, and this state, whose RTL changes are in `tlr_lrsm`
+and `tlr_init`, gives 64,974.
 
 ## Layout
 
@@ -183,24 +182,19 @@ table (`scripts/pnr_table.py`).
 | `tlr_rbuf` | 23,344 and 4 macros | 9,148 | 36% | +14.1 | +30.5 | +120.8 | +22.4 | 0 | 0 | met | per port |
 | `tlr_tx` | 15,373 | 2,299 | 43% | +10.4 | +34.5 | +127.4 | +23.9 | 0 | 0 | met | per port |
 | `tlr_csr` | 2,905 | 368 | 42% | +79.3 | +61.6 | +147.3 | +41.3 | 0 | 0 | met | per port |
-| `tlr_lrsm` | 363 | 40 | 49% | +39.2 | +33.1 | +136.1 | +26.9 | 0 | 0 | met | per port |
+| `tlr_lrsm` | 366 | 41 | 48% | +36.3 | +28.4 | +132.7 | +24.8 | 0 | 0 | met | per port |
 | `tlr_rrsm` | 696 | 76 | 44% | +23.1 | +43.4 | +110.6 | +31.6 | 0 | 0 | met | per port |
-| `tlr_init` | 629 | 71 | 44% | +136.6 | +42.1 | +231.9 | +30.4 | 0 | 0 | met | per port |
+| `tlr_init` | 667 | 73 | 45% | +81.9 | +50.4 | +231.2 | +34.1 | 0 | 0 | met | per port |
 
-Every unit was laid out on the RTL of this state and on budget rows that are
-those of the committed table, and the corner script timed every row against
-its table (`scripts/pnr_table.py` prints the table and its verdict).
-`tlr_lrsm` was laid out again on this state by `make pnr UNITS=tlr_lrsm`
-(4 minutes of flow steps, 1.2 GB, one thread), after `phy_retrain_req` was
-gated with `rst_n` at the top's port and the retry machine learned to count a
-success outside the active state. A layout with the gate alone met as well
-(+30.0 ps WC setup), and its worst path ran from `rx_lost` to `lrsm_req`, not
-through the retrain request. `tlr_rbuf` was laid out by
-`make pnr UNITS=tlr_rbuf` on Release 1.1 (112 minutes, 11.3 GB, five threads),
-and the other five rows come from the `make pnr` run of Release 1.0, whose RTL
-of those units has not changed since. The table script passes only with all
-seven units timed against one table in one build folder, so `make pnr` as a
-whole was not run on this state.
+Every unit was laid out again on the RTL of this state and on the committed
+budget table, into one build folder, and `scripts/pnr_table.py` timed all
+seven against that table and printed the rows above. The units ran side by
+side with one to six threads beside tests, proofs and synthesis, each by
+`make pnr UNITS=...`, and `tlr_rx` waited for the detailed routing of
+`tlr_rbuf` to finish, because the two together need more memory than the
+machine has (see `doc/layout.rst`). `tlr_lrsm` and `tlr_init` changed in this
+release, and the five other units gave the same figures as their layouts
+before. No ECO or metal change was made.
 
 The committed budget table was written by `make budget
 BUDGET_OPTIONS='--keep --renew tlr_lrsm,output,phy_retrain_req'`, which keeps
@@ -214,15 +208,15 @@ give. Every segment of that synthesis has at least 67.7 ps over its
 synthesized delay, more than the 50 ps margin.
 
 The flat `tlr_top`, taken to global routing by `make pnr-top` on the RTL of
-this state before the change of design review row C7 (74,202 cells and the four macros, 48 minutes and 2.2 GB with two threads),
-has +91.6 ps setup and +42.8 ps hold at WC and +419.2 ps and +19.8 ps at BC,
-timed from its global routes, not from a routed layout. Its worst setup path
-between units runs from the `rst_n` input through `tlr_rx` and `tlr_rrsm`
-into `tlr_tx`, and the worst one that a register launches has +336.6 ps at WC
-(from `ack_ptr` of `tlr_rbuf`). The crossings between units on these paths
-take at most 8.2 ps, and the new `retrain_req` net reaches `tlr_init` in
-3.8 ps and `tlr_csr` in 11.7 ps, but 1,040 crossings on 496 of the 1,219 nets
-between units take more than 60 ps (see Known issues).
+this state (72,059 cells and the four macros, 26 minutes and 2.2 GB with two
+threads), has +47.8 ps setup and +27.5 ps hold at WC and +413.2 ps and
++15.1 ps at BC, timed from its global routes, not from a routed layout. Its
+worst setup path runs from `s_apb_paddr` through the read decode of `tlr_csr`
+to `s_apb_prdata`, between two pins of the block. The worst setup path between
+units has +118.6 ps at WC and starts at the `rst_n` input, and the worst one
+that a register launches has +288.3 ps (from `wr_ptr` of `tlr_rbuf`). The
+crossings on these paths take at most 10.9 ps, but 1,071 crossings on 502 of
+the 1,219 nets between units take more than 60 ps (see Known issues).
 
 ## Known issues
 
@@ -255,8 +249,9 @@ not done.
   A retry machine that reopens on every in-order idle flit, a deliberate test
   bug on a copy, passes `mark_control` and both stages, and only the undecided
   56-cycle check fails on it. The quiet-age checks ran before the retry
-  machine learned to count a success outside the active state (design review
-  row C7), and were not run again. The specification now says that its
+  machine learned to count a success outside the active state and to leave an
+  activation that meets a pending retrain uncounted (design review rows C7 and
+  C8), and were not run again. The specification now says that its
   response bound is checked in simulation only. The single response check of depth 110
   failed at step 101 in five runs, and its last start state was not
   classified (see `doc/formal.rst`).
@@ -301,27 +296,37 @@ not done.
   at every channel delay tried, with 8 at one-way delays of 76 cycles and
   more, and with 16 at drawn delays up to 200. The specification allows any
   value but 0 and now advises at least the round trip.
-- The 60 ps wire allowance of the port budgets does not hold for 496 of the
-  1,219 nets between units in the flat `tlr_top` taken to global routing:
-  1,040 crossings take more than 60 ps. In the run before, with 1,047 such
-  crossings, the longest took 295.8 ps and 915 of them were
+- The 60 ps wire allowance of the port budgets does not hold for 502 of the
+  1,219 nets between units in the flat `tlr_top` taken to global routing.
+  1,071 crossings take more than 60 ps, the longest 436.2 ps. 946 of them are
   the write data from `tlr_tx` into `tlr_rbuf`, whose fan-out to the SRAM and
   the check-bit encoders the flow buffers on the top-level net, and the rest
-  are control nets with many loads (`ack_ptr` from `tlr_rbuf` up to 120.9 ps).
-  Every path through them has at least +280.9 ps of setup slack in the flat
-  top of this state, so no path fails, but the composition of the unit
-  budgets does not cover these nets. A budget that counts the fan-out buffers of a net has not
-  been tried.
+  are control nets with many loads (up to 118.8 ps from `tlr_rbuf`). Every
+  path through them has at least +295.1 ps of setup slack in the flat top of
+  this state, so no path fails, but the composition of the unit budgets does
+  not cover these nets. A budget that counts the fan-out buffers of a net has
+  not been tried.
 - Paths from and to the block's own pins are signed off by no unit layout. A
   unit port that connects to a port of the top gets the whole 1,312.5 ps that
   the top's 30% leaves inside the block, so the wire from the pin to the unit
   has no allowance, and the crossing report of `make pnr-top` does not measure
   it. These paths are timed only in the flat `tlr_top` from its global routes.
-  In the `make pnr-top` run of Release 1.3 before the change of design review
-  row C7, every path of the flat top has at least +91.6 ps setup and +42.8 ps
-  hold at WC and +419.2 ps and +19.8 ps at BC, and its worst setup path starts
-  at the `rst_n` input. A wire allowance for these nets in the port budgets
-  was not tried, because it narrows the budgets of all seven units at once.
+  In the `make pnr-top` run of this state they are the tightest of the block:
+  the worst setup path, +47.8 ps at WC, runs from `s_apb_paddr` to
+  `s_apb_prdata` through `tlr_csr`, and the worst hold path at WC, +27.5 ps,
+  from `s_phy_rx_data` into `tlr_rx`. A wire allowance for these nets in the
+  port budgets was not tried, because it narrows the budgets of all seven
+  units at once.
+- The pair checkers may not count a beat that a test rewrites on its way to an
+  end as a fault. The testbench counts such beats with a blocking increment in
+  a clocked block, at the same clock edge at which the checker copies the
+  count, so whether the checker sees the change depends on the order in which
+  the simulator runs the two blocks. A directed test that drove end A's
+  receiver without the receive filter's flag stopped on `a_quiet_no_retry`
+  (B to A, a retry opened 120 cycles into a quiet stretch that should have
+  ended at the rewritten beat, seed 1 at a 9-cycle channel). The tests that
+  drive a receiver set that flag, which ends the quiet stretch. The cause was
+  not confirmed by a probe, and the count was not changed.
 - The flat `tlr_top` is timed only from its global routes. Its detailed routing
   needs more than the 20 GB a layout may take (an earlier run, synthesized flat,
   held 24 GB at 70% of its first pass), so the wires between units are measured
@@ -396,59 +401,58 @@ not done.
   state's RTL before the change of row C7, kept 98 of its 100 nets, changed
   only the two retrain request rows of `tlr_lrsm`, and found every segment of
   that synthesis at least 67.7 ps over its synthesized delay. It was not run
-  again after that change.
+  again after that change, nor after the changes of rows C8 and C9, which
+  touch no port.
 - `phy_retrain_req` in the cycles of a reset is checked only by the reset
   check of the testbench, which runs in every test, and by no assertion of a
   bound checker.
 - With `--keep`, `make budget` lists kept nets that sit on a top output's
   bound with +0.0 ps among its tightest nets. The list is for information, and
   the segment check still enforces every margin.
-- `make pnr` as a whole was not run on this state. `tlr_lrsm` was laid out
-  again on the new table, `tlr_rbuf` on Release 1.1, and the other five rows
-  of the layout table are from Release 1.0. Those six units have the same
-  budget rows and RTL as when they were laid out, but their summaries record
-  the earlier table's checksum, so `make pnr` reports them as timed against
-  other constraints until it times them again.
+- The unit layouts of this state were made by `make pnr UNITS=...` runs into
+  one build folder, and the first part of `tlr_rx` by the flow's `grt` target
+  with the same variables, so that `tlr_rx` and `tlr_rbuf` would not route at
+  the same time. `make pnr` was not run once over all seven. The table script
+  read all seven from that folder and timed them against the committed tables.
 - The FIFO order proofs use 8-bit words, and the order of the replay FIFO's
   words has no assertion of its own in simulation. P1 at the far end checks it.
 
 ## Release
 
-This state is Release 1.3. Its RTL differs from Release 1.2 in `tlr_lrsm`
-alone. The unit gates `phy_retrain_req` with `rst_n` at the top's port, so the
-request is low in every cycle of a reset, and gives `tlr_init` and `tlr_csr`
-the request's flop on a port of its own (design review row C6).
-`rst_during_retrain` passes and has left the known issues. The retry machine
-also counts a success outside the active state, so the delivery of the awaited
-flit in the first cycle of a retrain ends the retry, as the specification
-says, instead of leaving it open with the retrain counted (row C7, found by
-`quiet_soak` 6002). `make budget` can keep the committed budget points and
-derive only the rows of new or renewed ports, and the committed table was
-written that way. The proofs gained the
-invariants `i_rx_order`, `i_head_src` and the header stamps of
-`tlr_fv_mark_stamp`, and the quiet-age checks of the P7 work, which run by hand
-only. The testbench gained the quiet-channel twin `a_quiet_no_retry`, the
-stress test `quiet_soak` (`tests_quiet.list`), a retry machine checker that
-expects a success in any state but after a fatal declaration, and a reset
-check that names the outputs it finds high. The specification now advises a
-`RETRY_TIMEOUT` of at least the round trip and says that its response bound is
-checked in simulation only. Every check below passed on the state named beside
-it, apart from the listed known issues, and the tests, the models and the
-proofs know of no data corruption or hang.
+This state is Release 1.4. Its RTL differs from Release 1.3 in `tlr_lrsm` and
+`tlr_init`. The retry machine no longer takes an activation in the cycle after
+an init timeout escalated to a retrain as the init replay, so every retrain
+starts its tries at zero and three retry requests follow its init replay
+(design review row C8). The init exchange timer is compared by magnitude, so
+an `INIT_TIMEOUT` written lower during an exchange applies at once instead of
+after the counter wraps (row C9). Three bound checkers that fired on legal
+input were corrected: `a_expected_step` accepts a step in the link reset
+cycle, `a_timer_hold` lets a success outside the active state stop the retry
+timer, and `a_rewind_boundary` accepts a rewind in the link reset cycle. Five
+directed tests cover the two faults and the three checker cases, and each fails
+on the state before its repair. `make mutants` now places every row by its old
+text and an anchor, and fails a row that matches more than one line or shares
+a line with another row, so M03 mutates the reset of `peer_heard_reg` again and
+M18 its own escalation branch. The specification states nine behaviours it had
+left open, and the README and the layout document no longer claim that the
+unit layouts sign off the paths from and to the block's pins. All seven units
+were laid out again on this state and timed against the committed budget
+table. Every check below passed on the state named beside it, apart from the
+listed known issues, and the tests, the models and the proofs know of no data
+corruption or hang.
 
 | Check | Command | Result | State it ran on |
 | --- | --- | --- | --- |
-| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 859 s | this state |
-| Port budgets, keeping the committed points | `make budget BUDGET_OPTIONS='--keep --renew tlr_lrsm,output,phy_retrain_req'` | 2 rows changed, every segment at least 67.7 ps over its synthesized delay | RTL of this state before the change of row C7 |
-| Unit layout of `tlr_lrsm`, every net routed, no DRC violation, no negative slack at WC and BC | `make pnr UNITS=tlr_lrsm` | meets every target | RTL of this state, committed budget table |
-| The same for `tlr_rbuf` | `make pnr UNITS=tlr_rbuf` | meets every target | RTL of Release 1.1, the same in that unit, same budget rows |
-| The same for the five other units | `make pnr` | 5 of 5 meet every target | RTL of Release 1.0, unchanged in those units, same budget rows |
-| Synthesis of the full-size design | `make synth` | 64,705 cells, +249.4 ps | RTL of this state |
-| Netlist from unknown state and two tests at gate level | `make gls` | pass | netlist of `make synth` of this state |
+| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 994 s | this state |
+| Unit layouts of all seven units, every net routed, no DRC violation, no negative slack at WC and BC, all timed against one budget table | `make pnr` (by units into one build folder) and `scripts/pnr_table.py` | 7 of 7 meet every target | RTL of this state, committed budget table |
+| Port budgets, keeping the committed points | `make budget BUDGET_OPTIONS='--keep --renew tlr_lrsm,output,phy_retrain_req'` | 2 rows changed, every segment at least 67.7 ps over its synthesized delay | RTL of Release 1.3 before the change of row C7, whose ports are this state's |
+| Synthesis of the full-size design | `make synth` | 64,974 cells, +279.7 ps | RTL of this state |
+| Netlist from unknown state and two tests at gate level | `make gls` | pass | netlist of `make synth` of this state, testbench of this state |
 | Murphi models | `make model` | pass | models of this state, unchanged since Release 1.0 |
-| Flat top from global routes | `make pnr-top` | met at WC and BC, 496 nets over the wire allowance | RTL of this state before the change of row C7 |
-| Deep proofs | `make formal-deep` | 6 of 7 tasks pass, `deep_p7` stopped at step 75 | RTL of Release 1.1, which differs from this state's only in `tlr_lrsm`, and the deep harness of this state |
+| Flat top from global routes | `make pnr-top` | met at WC and BC (+47.8 ps and +413.2 ps setup), 502 nets over the wire allowance | RTL of this state |
+| Deep proofs | `make formal-deep` | 6 of 7 tasks pass, `deep_p7` stopped at step 75 | RTL of Release 1.1, which differs from this state's in `tlr_lrsm` and `tlr_init`, and the deep harness of this state |
 
 The known issues above remain. Deadlock freedom (P7) is not proven, the flat
 top is neither routed nor within the wire allowance on every net between
-units, and the other items are listed with their reasons.
+units, the paths from and to the block's pins are timed only in the flat top,
+and the other items are listed with their reasons.
