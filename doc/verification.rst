@@ -248,8 +248,9 @@ Features
      - ``c_apb_after_rst_n``
    * - Counters, saturation, logs and interrupt
      - ``csr_counters``, ``csr_logs``, ``csr_irq``, ``csr_same_cycle``,
-       ``cov_counter_saturation``, ``cov_fatal_clear_ack_range``,
-       ``cov_events_together``, ``cov_fatal_causes_together``
+       ``csr_first_escalation``, ``cov_counter_saturation``,
+       ``cov_fatal_clear_ack_range``, ``cov_events_together``,
+       ``cov_fatal_causes_together``
      - ``count_step``, ``first_capture``, ``fatal_capture``,
        ``irq_status_mask``, ``a_fatal_lowest``
      - ``c_*_count_saturated``, ``c_first_clear_meets_event``,
@@ -320,10 +321,10 @@ events they caused.
      - ``c_ecc_uncorrectable_replay``, ``c_poison_sent``, ``c_fatal_ecc``
    * - Four failed requests, or a non-fresh init timeout
      - ``err_retrain_fatal``, ``case_init_timeout``, ``err_init_timeout_tries``,
-       ``err_init_timeout_write``
+       ``err_init_timeout_write``, ``csr_first_escalation``
      - ``c_retrain_after_four_tries``, ``c_retrain_init_timeout``
    * - Fatal cause 1, retry failed after the second retrain
-     - ``err_retrain_fatal``
+     - ``err_retrain_fatal``, ``csr_first_escalation``
      - ``c_fatal_retry_exhausted``
    * - Fatal cause 2, retry request outside the window
      - ``case_link_drop_bringup_after_link_reset``,
@@ -343,6 +344,22 @@ events they caused.
    * - Fatal cause 6, uncorrectable ECC error
      - ``err_ecc_double``, ``csr_ecc_double``, ``cov_events_together``
      - ``c_fatal_ecc``
+
+The first-error log is read for its class and number after a corrected CRC
+error (``csr_logs``), a replay (``csr_logs``, ``csr_same_cycle``,
+``csr_reset_values``), an ECC corrected word (``cov_events_together``), the
+replay of an uncorrectable word (``csr_ecc_double``), and a retrain and a fatal
+error (``csr_first_escalation``). ``csr_first_escalation`` follows B's retry
+for one flit from A, every copy of which is damaged, through two retrains to
+fatal cause 1. B also counts a replay at each activation, so the test waits
+for ``CNT_REPLAY`` to count it and then clears B's log, leaving each retrain and
+then the fatal error as the first event logged. It expects class 4 with B's
+expected number (the damaged flit) at each retrain, and class 5 with B's
+acknowledge pointer from the reference model at the fatal error. No test reads
+the log holding class 3, an uncorrectable word. The replay that reads the word
+is counted first, and ``cov_events_together``, which clears the log in the
+cycle of an uncorrectable word, also has a corrected word in that beat, so the
+log takes class 2.
 
 Fatal causes
 ~~~~~~~~~~~~

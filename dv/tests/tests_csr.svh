@@ -619,6 +619,73 @@ task automatic test_csr_same_cycle();
   expect_healthy("same cycle");
 endtask
 
+// First-error log of a retrain and of a fatal error
+// B also counts a replay at each activation. Its log is cleared only once that count is seen,
+// so that the next retrain, and then the fatal error, is the first event it logs.
+task automatic test_csr_first_escalation();
+  int seq;
+  int waited;
+  logic [31:0] replays;
+  logic [31:0] log;
+  error_bring_up();
+  set_retry_timeout(300);
+  send_and_settle(70, 10);
+  reg_expect(1, ADDR_FIRST_ERR, 32'h1, 0, "B's first-error log empty before the damage");
+
+  // Damage every copy of one flit
+  u_agent_a.start_random(20, 1'b1);
+  wait_cycles(30);
+  seq = (watch_last_seq[0][SIDE_TX][FLIT_PROTOCOL] + 3) & 255;
+  $display("[cycle %0d] corrupt every copy of flit %0d to B", cycle, seq);
+  fork
+    corrupt_copies(1'b1, seq, 100);
+  join_none
+
+  // Check the log at each retrain
+  for (int retrain = 0; retrain < 2; retrain++) begin
+    wait_retrain_req(1'b1, 20000, $sformatf("retrain %0d", retrain + 1));
+    $display("[cycle %0d] retrain %0d", cycle, retrain + 1);
+    wait_cycles(8);
+    reg_expect(1, ADDR_FIRST_ERR, 32'hFF0F, {16'h0, 8'(seq), 4'h0, 3'd4, 1'b1}, $sformatf(
+               "retrain %0d logged with B's expected number", retrain + 1));
+
+    // Clear the log after the activation replay
+    wait_state(1, STATE_ACTIVE, 20000, $sformatf("B active after retrain %0d", retrain + 1));
+    waited = 0;
+    reg_read(1, ADDR_CNT_REPLAY, replays);
+    while (replays != retrain + 1 && waited < 100) begin
+      reg_read(1, ADDR_CNT_REPLAY, replays);
+      waited++;
+    end
+    expect_that(replays == retrain + 1, $sformatf(
+                "CNT_REPLAY %0d after activation %0d, expected %0d", replays, retrain + 1,
+                retrain + 1));
+    reg_write(1, ADDR_FIRST_ERR, 32'h1);
+    reg_expect(1, ADDR_FIRST_ERR, 32'h1, 0, $sformatf(
+               "log cleared after the activation that follows retrain %0d", retrain + 1));
+  end
+
+  // Check the log at the fatal error
+  wait_state(1, STATE_FATAL, 20000, "B fatal after two failed retrains");
+  disable fork;
+  $display("[cycle %0d] B fatal, acknowledge pointer %0d in the model", cycle,
+           8'(u_ref_b.ack_seen + 8'd1));
+  reg_expect(1, ADDR_FIRST_ERR, 32'hFF0F,
+             {16'h0, 8'(u_ref_b.ack_seen + 8'd1), 4'h0, 3'd5, 1'b1},
+             "fatal error logged with B's acknowledge pointer");
+  reg_read(1, ADDR_FATAL_LOG, log);
+  expect_that(log[0] && log[7:4] == 1, $sformatf("FATAL_LOG %08h, expected cause 1", log));
+  expect_fatal_log(1, log);
+
+  // Check that nothing else was counted
+  reg_expect(1, ADDR_CNT_CRC, 32'hFFFF_FFFF, 0, "no corrected CRC error");
+  reg_expect(1, ADDR_CNT_REPLAY, 32'hFFFF_FFFF, 2, "one replay per activation");
+  reg_expect(1, ADDR_CNT_ECC_CORR, 32'hFFFF_FFFF, 0, "no corrected word");
+  reg_expect(1, ADDR_CNT_ECC_UNCORR, 32'hFFFF_FFFF, 0, "no uncorrectable word");
+  reg_expect(1, ADDR_CNT_RETRAIN, 32'hFFFF_FFFF, 2, "two retrains counted");
+  reg_expect(1, ADDR_CNT_FATAL, 32'hFFFF_FFFF, 1, "one fatal error counted");
+endtask
+
 string csr_request = "";
 int csr_test = 0;
 bit csr_finished = 1'b0;
@@ -635,6 +702,7 @@ task automatic run_csr(input string name, output bit found);
     "csr_logs": csr_test = 7;
     "csr_irq": csr_test = 8;
     "csr_same_cycle": csr_test = 9;
+    "csr_first_escalation": csr_test = 10;
     default: found = 1'b0;
   endcase
   if (!found) return;
@@ -694,5 +762,11 @@ end
 initial begin
   wait (csr_test == 9);
   test_csr_same_cycle();
+  csr_finished = 1'b1;
+end
+
+initial begin
+  wait (csr_test == 10);
+  test_csr_first_escalation();
   csr_finished = 1'b1;
 end
