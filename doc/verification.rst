@@ -1654,9 +1654,15 @@ hits of both ends and both benches, and fails on any point that was not hit or
 left no record. It also fails when the table and the checkers differ, on a
 point of the table that its checker does not declare and on a labelled cover
 statement of a checker that the table leaves out, on a cover statement without
-a label, and on any row of the table that it cannot parse. The hits below are
-those of the ``make coverage`` run of ``.ci/run`` on this repository, and the
-report prints them beside the hits of its own run.
+a label, and on any row of the table that it cannot parse. The report prints
+the hits of its own run beside those of the table.
+
+The Hits and Hit by columns are generated. ``scripts/cover_hits.py`` wrote them
+from the coverage files of each test of the ``make test`` run of ``.ci/run``
+on Release 1.5, both ends and both benches added. Hit by names the first three
+tests in alphabetical order and counts the others. You can write them again
+from another build folder with ``python3 scripts/cover_hits.py build
+doc/verification.rst`` after ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1670,38 +1676,38 @@ report prints them beside the hits of its own run.
    * - ``c_src_init``
      - ``tlr_tx_sva``
      - An init flit chosen at a flit boundary in init
-     - 57,051
-     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+     - 74,073
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 92 more
    * - ``c_src_retry_req``
      - ``tlr_tx_sva``
      - A retry request chosen
-     - 2,448
-     - ``case_idle_retry_quiet``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 46 more
+     - 3,728
+     - ``case_idle_retry_quiet``, ``case_link_drop_first_bringup_a``, ``case_link_drop_first_bringup_c`` and 66 more
    * - ``c_src_retry_ack``
      - ``tlr_tx_sva``
      - A retry acknowledge chosen
-     - 3,027
-     - ``case_ack_during_replay``, ``case_idle_retry_quiet``, ``case_init_timeout`` and 41 more
+     - 4,336
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 92 more
    * - ``c_src_replay``
      - ``tlr_tx_sva``
      - A replayed flit chosen
-     - 66,205
-     - ``case_ack_during_replay``, ``case_init_timeout``, ``case_link_drop_mid_flit`` and 36 more
+     - 70,598
+     - ``case_ack_during_replay``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 57 more
    * - ``c_src_new``
      - ``tlr_tx_sva``
      - A new flit from ``s_tx`` chosen
-     - 1,422,990
-     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 65 more
+     - 1,467,161
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 90 more
    * - ``c_src_idle``
      - ``tlr_tx_sva``
      - An idle flit chosen
-     - 452,392
-     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+     - 670,092
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 92 more
    * - ``c_req_window_full_stalled``
      - ``tlr_tx_sva``
      - A retry request chosen while the window is full and ``s_tx`` holds a beat that is not taken
-     - 34
-     - ``cov_request_full_window``
+     - 39
+     - ``cov_request_full_window``, ``err_request_window_held``, ``err_retry_across_wrap`` and 1 more
    * - ``c_crc_injected_new``
      - ``tlr_tx_sva``
      - CRC injection applied to a new flit
@@ -1711,122 +1717,122 @@ report prints them beside the hits of its own run.
      - ``tlr_tx_sva``
      - CRC injection applied to a replayed flit
      - 14
-     - ``cov_inject_crc_replay``
+     - ``cov_inject_crc_replay``, ``cov_inject_write_at_clear``
    * - ``c_poison_sent``
      - ``tlr_tx_sva``
      - A flit with an uncorrectable word sent
      - 9
-     - ``cov_counter_saturation``, ``csr_ecc_double``, ``csr_irq`` and 2 more
+     - ``cov_counter_saturation``, ``cov_events_together``, ``csr_ecc_double`` and 4 more
    * - ``c_tx_stray_beat``
      - ``tlr_tx_sva``
      - An unmarked ``s_tx`` beat dropped where a first beat is due
-     - 117
-     - ``case_reset_one_end``, ``rst_first_cycle``, ``rst_link_reset`` and 3 more
+     - 111
+     - ``case_reset_one_end``, ``rst_first_cycle``, ``rst_link_reset`` and 4 more
    * - ``c_tx_cut_flit``
      - ``tlr_tx_sva``
      - A flit on ``m_phy_tx`` cut short by a link state change
-     - 279
-     - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a`` and 27 more
+     - 517
+     - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a`` and 45 more
    * - ``c_tx_drain_new``
      - ``tlr_tx_sva``
      - Beats of a new flit written to the buffer after the link left active
-     - 371
-     - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``err_drop_in_bring_up`` and 2 more
+     - 610
+     - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``err_drop_in_bring_up`` and 10 more
    * - ``c_rx_cut_flit``
      - ``tlr_rx_sva``
      - A start mark inside a received flit (framing error)
-     - 187
-     - ``case_link_drop_first_bringup_a``, ``case_link_drop_first_bringup_c``, ``case_link_drop_mid_flit`` and 20 more
+     - 343
+     - ``case_link_drop_first_bringup_a``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 38 more
    * - ``c_rx_stray_beat``
      - ``tlr_rx_sva``
      - An unmarked received beat where a first beat is due (framing error)
-     - 9
-     - ``framing_cut``
+     - 13
+     - ``framing_cut``, ``quiet_soak``, ``soak``
    * - ``c_rx_bad_crc``
      - ``tlr_rx_sva``
      - A received flit with a bad CRC
-     - 2,434
-     - ``case_idle_retry_quiet``, ``case_replay_error_after_retrain``, ``case_request_after_delivery`` and 31 more
+     - 3,041
+     - ``case_idle_retry_quiet``, ``case_replay_error_after_retrain``, ``case_request_after_delivery`` and 47 more
    * - ``c_rx_reserved_type``
      - ``tlr_rx_sva``
      - A received flit with a reserved type and a good CRC
-     - 2
-     - ``cov_reserved_type``
+     - 25
+     - ``cov_reserved_type``, ``quiet_soak``
    * - ``c_rx_corrupt_retry_req``
      - ``tlr_rx_sva``
      - A received retry request with a bad CRC
-     - 15
-     - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_request``
+     - 47
+     - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_request`` and 5 more
    * - ``c_rx_corrupt_retry_ack``
      - ``tlr_rx_sva``
      - A received retry acknowledge with a bad CRC
-     - 15
-     - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_ack`` and 1 more
+     - 69
+     - ``case_idle_retry_quiet``, ``cov_inject_crc_replay``, ``err_corrupt_ack`` and 3 more
    * - ``c_rx_duplicate``
      - ``tlr_rx_sva``
      - A good duplicate protocol flit discarded
-     - 5,435
-     - ``case_ack_during_replay``, ``case_init_timeout``, ``case_link_drop_mid_flit`` and 13 more
+     - 7,140
+     - ``case_ack_during_replay``, ``case_link_drop_first_bringup_a``, ``case_replay_read_before_write`` and 11 more
    * - ``c_rx_lost``
      - ``tlr_rx_sva``
      - A lost flit detected
-     - 67,243
-     - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain`` and 32 more
+     - 69,512
+     - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_counter_saturation`` and 45 more
    * - ``c_rx_idle_match``
      - ``tlr_rx_sva``
      - A good idle flit carrying the expected number
-     - 431,704
-     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+     - 644,887
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 92 more
    * - ``c_retry_success``
      - ``tlr_lrsm_sva``
      - A retry closed by delivery or a matching idle
-     - 2,195
-     - ``case_idle_retry_quiet``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 35 more
+     - 2,660
+     - ``case_idle_retry_quiet``, ``case_init_timeout``, ``case_link_drop_first_bringup_a`` and 50 more
    * - ``c_bad_before_ack``
      - ``tlr_lrsm_sva``
      - A failure counted while the retry acknowledge is awaited
-     - 67,290
-     - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``case_reset_skips_phase0`` and 34 more
+     - 69,697
+     - ``case_replay_error_after_retrain``, ``case_reset_skips_phase0``, ``cov_activate_tries_max`` and 47 more
    * - ``c_replay_hit``
      - ``tlr_lrsm_sva``
      - A failure in the replay after the retry acknowledge (error in a replayed flit)
-     - 257
-     - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 10 more
+     - 298
+     - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_counter_saturation`` and 17 more
    * - ``c_timeout_reissue``
      - ``tlr_lrsm_sva``
      - A retry request reissued on timeout
-     - 30
-     - ``err_corrupt_request``, ``err_repeated_requests``, ``err_spurious_request``
+     - 853
+     - ``err_corrupt_request``, ``err_ecc_double``, ``err_ecc_double_whole_flit`` and 7 more
    * - ``c_retrain_after_four_tries``
      - ``tlr_lrsm_sva``
      - A retrain requested after four tries
-     - 53
-     - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_retrain_link_drop`` and 5 more
+     - 178
+     - ``case_replay_error_after_retrain``, ``cov_retrain_link_drop``, ``csr_counters`` and 11 more
    * - ``c_retrain_init_timeout``
      - ``tlr_lrsm_sva``
      - A retrain requested after a non-fresh init timeout
-     - 2
-     - ``case_init_timeout``
+     - 12
+     - ``case_init_timeout``, ``err_init_timeout_tries``, ``err_init_timeout_write``
    * - ``c_activate_tries_max``
      - ``tlr_lrsm_sva``
      - An activation with a retry open and four tries used
-     - 1
-     - ``cov_activate_tries_max``
+     - 4
+     - ``cov_activate_tries_max``, ``quiet_soak``
    * - ``c_lrsm_fatal``
      - ``tlr_lrsm_sva``
      - A retry that failed after two retrains
-     - 2
-     - ``err_retrain_fatal``
+     - 20
+     - ``csr_first_escalation``, ``err_retrain_fatal``, ``quiet_soak``
    * - ``c_request_served``
      - ``tlr_rrsm_sva``
      - A retry request received in active
-     - 2,389
-     - ``case_ack_during_replay``, ``case_idle_retry_quiet``, ``case_init_timeout`` and 41 more
+     - 3,400
+     - ``case_ack_during_replay``, ``case_idle_retry_quiet``, ``case_link_drop_first_bringup_a`` and 54 more
    * - ``c_rewind_at_activate``
      - ``tlr_rrsm_sva``
      - An activation replay from the peer's expected number
-     - 638
-     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+     - 995
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 92 more
    * - ``c_rewind_target_passed``
      - ``tlr_rrsm_sva``
      - An activation replay from the acknowledge pointer, the peer's number having been acknowledged
@@ -1846,32 +1852,32 @@ report prints them beside the hits of its own run.
      - ``tlr_rrsm_sva``
      - A peer's expected number outside the window at activation
      - 7
-     - ``cov_init_window``
+     - ``cov_fatal_causes_together``, ``cov_init_window``
    * - ``c_window_full``
      - ``tlr_rbuf_sva``
      - The window full
-     - 162,749
-     - ``cov_request_full_window``, ``err_ack_wrap``, ``err_corrupt_request`` and 3 more
+     - 177,667
+     - ``cov_request_full_window``, ``err_ack_wrap``, ``err_corrupt_request`` and 10 more
    * - ``c_ack_wrap_full``
      - ``tlr_rbuf_sva``
      - An acknowledge that wraps past the top of the sequence space with the window full
-     - 763
-     - ``cov_request_full_window``, ``one_way``, ``window`` and 1 more
+     - 766
+     - ``err_ack_wrap``, ``err_init_no_extra_retry_full``, ``err_retrain_first_cycle`` and 3 more
    * - ``c_ack_in_replay``
      - ``tlr_rbuf_sva``
      - An acknowledge that frees entries during a replay
-     - 6,201
-     - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``cov_activate_tries_max`` and 22 more
+     - 7,454
+     - ``case_init_timeout``, ``case_link_drop_first_bringup_a``, ``case_link_drop_mid_flit`` and 29 more
    * - ``c_rewind_in_replay``
      - ``tlr_rbuf_sva``
      - A rewind while a replay runs
-     - 439
-     - ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 7 more
+     - 1,100
+     - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_retrain_link_drop`` and 11 more
    * - ``c_ecc_inject_single``
      - ``tlr_rbuf_sva``
      - A single-bit ECC injection written
      - 4,017
-     - ``csr_counters``, replay buffer bench
+     - ``cov_ecc_write_at_clear``, ``csr_counters``, replay buffer bench
    * - ``c_ecc_inject_double``
      - ``tlr_rbuf_sva``
      - A double-bit ECC injection written
@@ -1881,82 +1887,82 @@ report prints them beside the hits of its own run.
      - ``tlr_rbuf_sva``
      - A single-bit upset corrected during a replay
      - 375
-     - ``case_link_drop_bringup_after_link_reset``, ``cov_fatal_clear_meets_event``, ``csr_counters`` and 2 more
+     - ``cov_ecc_write_at_clear``, ``cov_events_together``, ``csr_counters`` and 3 more
    * - ``c_ecc_uncorrectable_replay``
      - ``tlr_rbuf_sva``
      - A double-bit upset read during a replay
      - 66
-     - ``case_link_drop_bringup_after_link_reset``, ``cov_counter_saturation``, ``cov_fatal_clear_meets_event`` and 5 more
+     - ``cov_counter_saturation``, ``cov_events_together``, ``csr_ecc_double`` and 5 more
    * - ``c_fifo_full``
      - ``tlr_fifo_sva``
      - The replay FIFO full
-     - 11,183
-     - ``case_init_timeout``, ``case_link_drop_mid_flit``, ``case_replay_error_after_retrain`` and 10 more
+     - 44,950
+     - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_retrain_link_drop`` and 16 more
    * - ``c_down_to_init``
      - ``tlr_init_sva``
      - Link state down to init
-     - 590
-     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+     - 780
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 92 more
    * - ``c_init_to_active``
      - ``tlr_init_sva``
      - Link state init to active
-     - 650
-     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+     - 1,007
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 92 more
    * - ``c_init_to_down``
      - ``tlr_init_sva``
      - Link state init to down
-     - 6
-     - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a`` and 2 more
+     - 11
+     - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_a`` and 3 more
    * - ``c_init_to_retrain``
      - ``tlr_init_sva``
      - Link state init to retrain
-     - 2
-     - ``case_init_timeout``
+     - 16
+     - ``case_init_timeout``, ``err_init_timeout_tries``, ``err_init_timeout_write`` and 1 more
    * - ``c_init_to_fatal``
      - ``tlr_init_sva``
      - Link state init to fatal
-     - 12
-     - ``cov_peer_reset_in_init``
+     - 18
+     - ``cov_fatal_causes_together``, ``cov_peer_reset_in_init``, ``quiet_soak`` and 1 more
    * - ``c_active_to_init``
      - ``tlr_init_sva``
      - Link state active to init
-     - 30
-     - ``case_link_drop_first_bringup_a``, ``case_link_drop_mid_flit``, ``case_reset_skips_phase0`` and 3 more
+     - 99
+     - ``case_link_drop_first_bringup_a``, ``case_link_drop_mid_flit``, ``case_reset_skips_phase0`` and 9 more
    * - ``c_active_to_down``
      - ``tlr_init_sva``
      - Link state active to down
-     - 206
-     - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_b`` and 15 more
+     - 306
+     - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_b`` and 30 more
    * - ``c_active_to_retrain``
      - ``tlr_init_sva``
      - Link state active to retrain
-     - 53
-     - ``case_replay_error_after_retrain``, ``cov_activate_tries_max``, ``cov_retrain_link_drop`` and 5 more
+     - 174
+     - ``case_replay_error_after_retrain``, ``cov_retrain_link_drop``, ``csr_counters`` and 11 more
    * - ``c_active_to_fatal``
      - ``tlr_init_sva``
      - Link state active to fatal
-     - 71
-     - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 15 more
+     - 98
+     - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 24 more
    * - ``c_retrain_to_init``
      - ``tlr_init_sva``
      - Link state retrain to init
-     - 53
-     - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``cov_activate_tries_max`` and 5 more
+     - 176
+     - ``case_init_timeout``, ``case_replay_error_after_retrain``, ``csr_counters`` and 11 more
    * - ``c_retrain_to_down``
      - ``tlr_init_sva``
      - Link state retrain to down
-     - 1
-     - ``cov_retrain_link_drop``
+     - 4
+     - ``cov_retrain_link_drop``, ``quiet_soak``
    * - ``c_fatal_to_down``
      - ``tlr_init_sva``
      - Link state fatal to down (link reset)
-     - 75
-     - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 11 more
+     - 107
+     - ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init`` and 20 more
    * - ``c_fatal_retry_exhausted``
      - ``tlr_init_sva``
      - Fatal cause 1
-     - 2
-     - ``err_retrain_fatal``
+     - 20
+     - ``csr_first_escalation``, ``err_retrain_fatal``, ``quiet_soak``
    * - ``c_fatal_req_window``
      - ``tlr_init_sva``
      - Fatal cause 2
@@ -1966,22 +1972,22 @@ report prints them beside the hits of its own run.
      - ``tlr_init_sva``
      - Fatal cause 3
      - 7
-     - ``case_link_reset_stale_init``, ``cov_fatal_clear_ack_range``
+     - ``cov_fatal_clear_ack_range``, ``rst_link_reset_after_fatal``
    * - ``c_fatal_init_window``
      - ``tlr_init_sva``
      - Fatal cause 4
      - 3
-     - ``cov_init_window``
+     - ``cov_fatal_causes_together``, ``cov_init_window``
    * - ``c_fatal_peer_reset``
      - ``tlr_init_sva``
      - Fatal cause 5
-     - 54
-     - ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init``, ``case_reset_one_end`` and 10 more
+     - 69
+     - ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init``, ``case_reset_one_end`` and 19 more
    * - ``c_fatal_ecc``
      - ``tlr_init_sva``
      - Fatal cause 6
      - 9
-     - ``cov_counter_saturation``, ``csr_ecc_double``, ``csr_irq`` and 2 more
+     - ``cov_counter_saturation``, ``cov_events_together``, ``csr_ecc_double`` and 4 more
    * - ``c_fatal_causes_together``
      - ``tlr_init_sva``
      - Two or more fatal causes in one cycle before the end is fatal
@@ -1990,18 +1996,18 @@ report prints them beside the hits of its own run.
    * - ``c_init_timeout``
      - ``tlr_init_sva``
      - A non-fresh init timeout
-     - 2
-     - ``case_init_timeout``
+     - 12
+     - ``case_init_timeout``, ``err_init_timeout_tries``, ``err_init_timeout_write``
    * - ``c_active_ignores_phase1``
      - ``tlr_init_sva``
      - A phase 1 init flit ignored by an active end
-     - 10,830
-     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+     - 14,119
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 92 more
    * - ``c_active_phase0_restart``
      - ``tlr_init_sva``
      - A phase 0 init flit sends an active end back to init
-     - 30
-     - ``case_link_drop_first_bringup_a``, ``case_link_drop_mid_flit``, ``case_reset_skips_phase0`` and 3 more
+     - 99
+     - ``case_link_drop_first_bringup_a``, ``case_link_drop_mid_flit``, ``case_reset_skips_phase0`` and 9 more
    * - ``c_fresh_again``
      - ``tlr_init_sva``
      - An end sets its fresh flag again after a fresh init flit
@@ -2010,8 +2016,8 @@ report prints them beside the hits of its own run.
    * - ``c_holdoff_drops_phase1``
      - ``tlr_init_sva``
      - A fresh phase 1 init flit dropped in a hold-off (cycles counted)
-     - 1,052
-     - ``case_link_drop_first_bringup_c``, ``case_reset_one_end``, ``case_reset_skips_phase0`` and 17 more
+     - 1,669
+     - ``case_link_drop_first_bringup_c``, ``case_link_reset_stale_init``, ``case_reset_one_end`` and 19 more
    * - ``c_crc_count_saturated``
      - ``tlr_csr_sva``
      - ``CNT_CRC`` counts an event at 0xFFFFFFFF
@@ -2045,8 +2051,8 @@ report prints them beside the hits of its own run.
    * - ``c_apb_after_rst_n``
      - ``tlr_csr_sva``
      - An APB transfer starts in the first cycle after ``rst_n``
-     - 5
-     - ``rst_first_cycle``
+     - 6
+     - ``rst_during_retrain``, ``rst_first_cycle``
    * - ``c_apb_after_link_reset``
      - ``tlr_csr_sva``
      - An APB transfer starts in the first cycle after a link reset
@@ -2056,12 +2062,12 @@ report prints them beside the hits of its own run.
      - ``tlr_csr_sva``
      - A ``FIRST_ERR`` clear in the cycle of a counted event
      - 2
-     - ``csr_same_cycle``
+     - ``cov_events_together``, ``csr_same_cycle``
    * - ``c_fatal_clear_meets_event``
      - ``tlr_csr_sva``
      - A ``FATAL_LOG`` clear in the cycle of a new fatal error while the log is held
      - 2
-     - ``cov_fatal_clear_ack_range``
+     - ``cov_fatal_clear_ack_range``, ``cov_fatal_clear_meets_event``
    * - ``c_inject_write_at_clear``
      - ``tlr_csr_sva``
      - An APB write of 1 to ``INJ_CRC`` in the cycle the block clears it
@@ -2075,48 +2081,48 @@ report prints them beside the hits of its own run.
    * - ``c_events_together``
      - ``tlr_csr_sva``
      - Events of two or more counters in one cycle
-     - 1
-     - ``cov_events_together``
+     - 11
+     - ``cov_events_together``, ``quiet_soak``
    * - ``c_irq``
      - ``tlr_csr_sva``
      - ``irq`` high
-     - 8,125,401
-     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 66 more
+     - 9,319,136
+     - ``bring_up``, ``case_ack_during_replay``, ``case_idle_retry_quiet`` and 92 more
    * - ``c_both_retry_open``
      - ``tlr_pair_cover``
      - Both ends with a retry open
-     - 15,618
-     - ``case_init_timeout``, ``err_both_directions``, ``err_corrupt_request`` and 6 more
+     - 30,694
+     - ``err_ack_wrap``, ``err_both_directions``, ``err_corrupt_request`` and 11 more
    * - ``c_both_replaying``
      - ``tlr_pair_cover``
      - Both ends replaying
-     - 17,459
-     - ``case_init_timeout``, ``case_link_drop_bringup_after_link_reset``, ``case_link_drop_mid_flit`` and 7 more
+     - 29,058
+     - ``case_init_timeout``, ``err_ack_wrap``, ``err_both_directions`` and 13 more
    * - ``c_both_bad_with_retry_open``
      - ``tlr_pair_cover``
      - A bad flit at either end while both retries are open
-     - 58
-     - ``err_retrain_in_replay``, ``framing_cut``
+     - 143
+     - ``err_retrain_first_cycle``, ``err_retry_across_wrap``, ``framing_cut`` and 3 more
    * - ``c_request_across_wrap``
      - ``tlr_pair_cover``
      - A retry request reaches an end whose window spans the sequence wrap
-     - 242
-     - ``err_retry_across_wrap`` and 13 other runs
+     - 241
+     - ``cov_request_full_window``, ``err_ack_wrap``, ``err_both_directions`` and 10 more
    * - ``c_p7_through_retrain``
      - ``tlr_pair_props_sva``
      - The oldest owed flit delivered by a count that ran through a retrain
-     - 90
-     - ``case_init_timeout``, ``csr_counters``, ``csr_irq`` and 2 more
+     - 153
+     - ``case_init_timeout``, ``csr_counters``, ``csr_irq`` and 5 more
    * - ``c_quiet_late_retry``
      - ``tlr_pair_props_sva``
      - A retry opening in a quiet stretch past a quarter of its settle time
-     - 1,954
-     - ``soak`` (1001, 1003) and 74 other tests
+     - 1,957
+     - ``case_idle_retry_quiet``, ``case_link_drop_first_bringup_a``, ``case_replay_error_after_retrain`` and 47 more
    * - ``c_retrain_first_cycle``
      - ``tlr_pair_cover``
      - A retrain request answered in the cycle in which it rises
-     - 14
-     - ``err_retrain_first_cycle`` (4 in each seed) and seven ``soak`` seeds
+     - 80
+     - ``err_retrain_first_cycle``, ``quiet_soak``, ``soak``
 
 The hits of ``c_quiet_late_retry`` are those of the ``.ci/run`` of this state,
 and those of ``c_p7_through_retrain`` and ``c_retrain_first_cycle`` of the
@@ -2179,7 +2185,7 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` in the run of
-``.ci/run`` on this state: 149 top-level test runs, every one passed, and six
+``.ci/run`` on this state: 150 top-level test runs, every one passed, and six
 runs of the replay buffer bench, with the one exclusion above.
 
 .. list-table::
