@@ -82,10 +82,10 @@ lines under its own name, reports its own result and duration, and fails CI if
 it fails. A mutant is built with the flags and object cache of `make test`, so
 it compiles again only the generated files that its changed line touches.
 One run of `.ci/run` on a clean clone of the code of this state with an empty
-HOME, on the 8-core machine, passed in 994 s after 4 s of package installation
-(lint and elab 4 s, testbench build 153 s, then formal 717 s, test and
-coverage 815 s and mutants 837 s side by side), while the flat top's global
-routing shared the machine. The requirements' limit for CI is half an
+HOME, on the 8-core machine, passed in 776 s after 2 s of package installation
+(lint and elab 2 s, testbench build 131 s, then formal 591 s, test and
+coverage 500 s and mutants 643 s side by side), while `make gls` shared the
+machine for its first 12 minutes. The requirements' limit for CI is half an
 hour.
 
 `make elab`, `make synth`, `make budget`, `make pnr`, `make pnr-top`,
@@ -112,12 +112,12 @@ fails a test that misses one.
 | The same with both directions failing at once | at most 168 cycles | 160 cycles worst (26 samples in each of two seeds) | `make test` (`err_both_directions`) |
 | Random soak, 20 seeds of 20,000 to 24,000 flits each way with their own delays, error mix, retrains, link drops, stored-bit upsets, PHY stalls and packer gaps | every flit delivered once, in order and intact | 20 of 20 seeds pass | `make test` (`soak`) |
 | Quiet-channel stress, 9 seeds of fault bursts and long quiet stretches at `RETRY_TIMEOUT` 1 to 32 | every flit delivered once, in order and intact, and no retry opening past the quiet-channel twin's settle time | 9 of 9 seeds pass; the twin's largest share of its settle time over the whole suite was 56% in the CI run of Release 1.3, not read again on this state | `make test` (`quiet_soak`) |
-| Top-level and unit tests | every test passes | 149 of 149 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds. No test is listed as a known issue | `make test` |
+| Top-level and unit tests | every test passes | 150 of 150 top-level tests pass, and the 9 replay buffer bench tests in each of its six builds. No test is listed as a known issue | `make test` |
 | Line coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (646 of 646 lines) | `make coverage` |
 | Branch coverage of `rtl/` (one exclusion) | at least 90% | 100.0% (312 of 312 arms) | `make coverage` |
 | Cover points of the test plan | all hit | 90 of 90 | `make coverage` |
-| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 26 of 26 tasks pass in 717 s on two jobs: P1 proved by induction in each direction (marked flit) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the invariants of the two-part P7 proof proved by induction (`mark_control`), its two response stages bounded at 48 cycles from any state that meets them (`response_stage1`, 156 s, and `response_stage2`, 235 s), the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), the replay FIFO's order proved by induction at depths 1, 3, 4 and 5, and nine witness tasks reached, three of them the response part of P7 from its hardest starts | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 27 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 837 s. Every row is placed by its old text and, where that text is on more than one line, an anchor. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
+| Proofs of CI at `SEQ_W=4`, `WINDOW=4` | every task passes | 26 of 26 tasks pass in 591 s on two jobs: P1 proved by induction in each direction (marked flit) and bounded at 36 cycles, P3 and P4 proved by induction, P2 and P5 bounded at 24 and 40 cycles, P6 bounded at 85 cycles for a failing period of at most 12 cycles, the invariants of the two-part P7 proof proved by induction (`mark_control`), its two response stages bounded at 48 cycles from any state that meets them (`response_stage1`, 107 s, and `response_stage2`, 153 s), the link leaving retrain on a retrain answer in the request's first cycle bounded at 100 cycles (`deep_p7_answer`), the replay FIFO's order proved by induction at depths 1, 3, 4 and 5, and nine witness tasks reached, three of them the response part of P7 from its hardest starts | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 32 rows: 28 killed, 3 proved equivalent by their proofs run again (M11, M26, M30), 1 waived (M31), none surviving, in 643 s. Every row is placed by its old text and, where that text is on more than one line, an anchor. M32, the row for the sequence wrap, is killed by `err_retry_across_wrap`, and no proof kills it | `make mutants` |
 | Deep proofs | every task passes | On Release 1.1, whose deep harness is this state's and whose RTL differs in `tlr_lrsm` and `tlr_init`, 6 of 7 tasks pass in 4,197 s on two jobs, with the PHY answering a retrain request in any cycle of the request: P1 bounded at 60 cycles with both packers and faults from reset (`deep_bmc`, 705 s), witnesses of a delivery after a wrap, of a retry across one and of a flit delivered across a retrain, one lost flit costing no retrain with `RETRY_TIMEOUT` 8 (`deep_p7_single`), and P7 at depth 184 for a burst up to a retrain (`deep_p7_burst`, 2,030 s). `deep_p7`, P7 at depth 212, reached its limit of 4,200 s at step 75, so it fails | `make formal-deep` |
 | Cells after synthesis, ASAP7 | none set | 64,974 (64,970 standard cells, 4 macros) | `make synth` |
 | Worst setup slack at the slow corner before placement, 1,875 ps clock | not negative | +279.7 ps | `make synth` |
@@ -149,8 +149,8 @@ FIFO's index wrap, adds seven generic gates before ABC. The same flow with
 every module kept (`SYNTH_HIERARCHICAL=1` and `SYNTH_MINIMUM_KEEP_SIZE=0` on
 the stock synthesis step) gives the same count for every unit of both
 releases, except `tlr_fifo`, which is 4 cells smaller in Release 1.1 (10,685
-against 10,689). Release 1.3 gave 64,705, and this state, whose RTL changes are in `tlr_lrsm`
-and `tlr_init`, gives 64,974.
+against 10,689). Release 1.3 gave 64,705, and Release 1.4, whose RTL changes are in `tlr_lrsm`
+and `tlr_init`, gives 64,974, as does this state, which keeps its RTL.
 
 ## Layout
 
@@ -192,7 +192,8 @@ seven against that table and printed the rows above. The units ran side by
 side with one to six threads beside tests, proofs and synthesis, each by
 `make pnr UNITS=...`, and `tlr_rx` waited for the detailed routing of
 `tlr_rbuf` to finish, because the two together need more memory than the
-machine has (see `doc/layout.rst`). `tlr_lrsm` and `tlr_init` changed in this
+machine has (see `doc/layout.rst`). The layouts were made for Release 1.4,
+whose RTL this state keeps unchanged. `tlr_lrsm` and `tlr_init` changed in that
 release, and the five other units gave the same figures as their layouts
 before. No ECO or metal change was made.
 
@@ -368,6 +369,12 @@ not done.
   classes or fatal causes other than those of `cov_events_together` and
   `cov_fatal_causes_together` in one cycle. Assertions check these cases if
   they occur.
+- No test reads `FIRST_ERR` holding class 3, an uncorrectable word. The replay
+  that reads the word is counted, and so logged, first, and the one test that
+  clears the log in the cycle of an uncorrectable word also has a corrected
+  word in that beat, which takes the log. The bound checker of `tlr_csr`
+  checks that the log captures and holds an event, but not the class or the
+  number it takes, so these are checked only where a test reads the log.
 - The hold-off after a reset by `rst_n` always lasts 256 cycles, enough for two
   channel delays of up to 240 cycles in total. On a longer link, write
   `INIT_HOLDOFF` and link reset an end once after resetting it alone by
@@ -419,37 +426,36 @@ not done.
 
 ## Release
 
-This state is Release 1.4. Its RTL differs from Release 1.3 in `tlr_lrsm` and
-`tlr_init`. The retry machine no longer takes an activation in the cycle after
-an init timeout escalated to a retrain as the init replay, so every retrain
-starts its tries at zero and three retry requests follow its init replay
-(design review row C8). The init exchange timer is compared by magnitude, so
-an `INIT_TIMEOUT` written lower during an exchange applies at once instead of
-after the counter wraps (row C9). Three bound checkers that fired on legal
-input were corrected: `a_expected_step` accepts a step in the link reset
-cycle, `a_timer_hold` lets a success outside the active state stop the retry
-timer, and `a_rewind_boundary` accepts a rewind in the link reset cycle. Five
-directed tests cover the two faults and the three checker cases, and each fails
-on the state before its repair. `make mutants` now places every row by its old
-text and an anchor, and fails a row that matches more than one line or shares
-a line with another row, so M03 mutates the reset of `peer_heard_reg` again and
-M18 its own escalation branch. The specification states nine behaviours it had
-left open, and the README and the layout document no longer claim that the
-unit layouts sign off the paths from and to the block's pins. All seven units
-were laid out again on this state and timed against the committed budget
-table. Every check below passed on the state named beside it, apart from the
-listed known issues, and the tests, the models and the proofs know of no data
-corruption or hang.
+This state is Release 1.5. Its RTL is that of Release 1.4. It adds the test
+`csr_first_escalation`, which reads the first-error log after a retrain and
+after a fatal error that are each the first event logged. A mutant that
+inverts the retrain branch of the log's class select, so that a first retrain
+is logged as a fatal error and a first fatal error as a retrain, passed every
+test of Release 1.4. It is now row M33 of the mutant table, killed by that
+test. The test plan says which classes
+of the log the tests read, and its cover table gives the hits of this state,
+written by `scripts/cover_hits.py` from the coverage files of each test.
+Because the RTL is unchanged, the unit layouts, the flat top and the budget
+table of Release 1.4 stand for this state, and `make synth` and `make gls` were
+run again on it. Every check below passed on the state named beside it, apart
+from the listed known issues, and the tests, the models and the proofs know of
+no data corruption or hang.
+
+Release 1.4 changed the RTL of `tlr_lrsm` and `tlr_init`. The retry machine no
+longer takes an activation in the cycle after an init timeout escalated to a
+retrain as the init replay, so every retrain starts its tries at zero (design
+review row C8), and the init exchange timer is compared by magnitude, so an
+`INIT_TIMEOUT` written lower during an exchange applies at once (row C9).
 
 | Check | Command | Result | State it ran on |
 | --- | --- | --- | --- |
-| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 994 s | this state |
-| Unit layouts of all seven units, every net routed, no DRC violation, no negative slack at WC and BC, all timed against one budget table | `make pnr` (by units into one build folder) and `scripts/pnr_table.py` | 7 of 7 meet every target | RTL of this state, committed budget table |
+| Lint, elaboration, top-level and unit tests, coverage, proofs of CI, mutants | `.ci/run` (`make lint`, `make elab`, `make test coverage`, `make formal`, `make mutants`) | passed in 776 s | this state |
+| Unit layouts of all seven units, every net routed, no DRC violation, no negative slack at WC and BC, all timed against one budget table | `make pnr` (by units into one build folder) and `scripts/pnr_table.py` | 7 of 7 meet every target | RTL of Release 1.4, which is this state's, committed budget table |
 | Port budgets, keeping the committed points | `make budget BUDGET_OPTIONS='--keep --renew tlr_lrsm,output,phy_retrain_req'` | 2 rows changed, every segment at least 67.7 ps over its synthesized delay | RTL of Release 1.3 before the change of row C7, whose ports are this state's |
 | Synthesis of the full-size design | `make synth` | 64,974 cells, +279.7 ps | RTL of this state |
 | Netlist from unknown state and two tests at gate level | `make gls` | pass | netlist of `make synth` of this state, testbench of this state |
 | Murphi models | `make model` | pass | models of this state, unchanged since Release 1.0 |
-| Flat top from global routes | `make pnr-top` | met at WC and BC (+47.8 ps and +413.2 ps setup), 502 nets over the wire allowance | RTL of this state |
+| Flat top from global routes | `make pnr-top` | met at WC and BC (+47.8 ps and +413.2 ps setup), 502 nets over the wire allowance | RTL of Release 1.4, which is this state's |
 | Deep proofs | `make formal-deep` | 6 of 7 tasks pass, `deep_p7` stopped at step 75 | RTL of Release 1.1, which differs from this state's in `tlr_lrsm` and `tlr_init`, and the deep harness of this state |
 
 The known issues above remain. Deadlock freedom (P7) is not proven, the flat
