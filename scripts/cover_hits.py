@@ -1,10 +1,6 @@
 #!/usr/bin/env python3
 """Cover point hits of the test plan's table"""
 
-# Rewrites the Hits and Hit by cells of the cover table in doc/verification.rst
-# from the per-test coverage files that make test leaves in the build folder.
-# Usage: cover_hits.py BUILD_DIR PLAN_FILE
-
 import collections
 import pathlib
 import re
@@ -67,7 +63,7 @@ def main():
 
     # Split the rows into cells of line spans
     rows = []
-    for number in range(start, end):
+    for number in range(start + 1, end):
         text = lines[number]
         if text.startswith("   * - "):
             rows.append([[number, number]])
@@ -75,6 +71,8 @@ def main():
             rows[-1].append([number, number])
         elif text.startswith("       ") and rows:
             rows[-1][-1][1] = number
+        elif text.strip() and not (re.match(r"   :[\w-]+:", text) and not rows):
+            sys.exit(f"cover_hits: line {number + 1} of {plan} is not a row or a cell")
     header = [lines[row[0]][7:].strip() for row in rows[0]]
     hits_column = header.index("Hits")
     by_column = header.index("Hit by")
@@ -82,9 +80,10 @@ def main():
     # Rewrite the two cells of every row, last row first to keep the line numbers
     updated = 0
     for row in reversed(rows[1:]):
-        label = re.fullmatch(r"``(\w+)``", lines[row[0][0]][7:].strip())[1]
-        checker = re.fullmatch(r"``(\w+)``", lines[row[1][0]][7:].strip())[1]
-        key = (checker, label)
+        names = [re.fullmatch(r"``(\w+)``", lines[cell[0]][7:].strip()) for cell in row[:2]]
+        if len(row) != len(header) or not all(names):
+            sys.exit(f"cover_hits: row on line {row[0][0] + 1} of {plan} is not a cover point")
+        key = (names[1][1], names[0][1])
         for column, value in ((by_column, hit_by(tests[key])),
                               (hits_column, f"{hits[key]:,}" if hits[key] else "-")):
             first, last = row[column]
