@@ -6,7 +6,7 @@ import pathlib
 import re
 import sys
 
-from coverage_report import COVER_ANCHOR, read_points
+from coverage_report import TableError, indent_of, read_points, read_table_rows
 
 BENCH = "replay buffer bench"
 SHOWN = 3
@@ -52,42 +52,26 @@ def main():
     plan = pathlib.Path(sys.argv[2])
     hits, tests = collect(build_dir)
     lines = plan.read_text().split("\n")
-
-    # Find the table rows after the anchor
-    start = next(number for number, text in enumerate(lines) if COVER_ANCHOR in text)
-    while not lines[start].startswith(".. list-table::"):
-        start += 1
-    end = start + 1
-    while end < len(lines) and (not lines[end] or lines[end].startswith(" ")):
-        end += 1
-
-    # Split the rows into cells of line spans
-    rows = []
-    for number in range(start + 1, end):
-        text = lines[number]
-        if text.startswith("   * - "):
-            rows.append([[number, number]])
-        elif text.startswith("     - ") and rows:
-            rows[-1].append([number, number])
-        elif text.startswith("       ") and rows:
-            rows[-1][-1][1] = number
-        elif text.strip() and not (re.match(r"   :[\w-]+:", text) and not rows):
-            sys.exit(f"cover_hits: line {number + 1} of {plan} is not a row or a cell")
-    header = [lines[row[0]][7:].strip() for row in rows[0]]
+    try:
+        rows = read_table_rows(plan)
+    except TableError as error:
+        sys.exit(f"cover_hits: cover table of {plan}: {error}")
+    header = [cell[1] for cell in rows[0]]
     hits_column = header.index("Hits")
     by_column = header.index("Hit by")
 
     # Rewrite the two cells of every row, last row first to keep the line numbers
     updated = 0
     for row in reversed(rows[1:]):
-        names = [re.fullmatch(r"``(\w+)``", lines[cell[0]][7:].strip()) for cell in row[:2]]
+        names = [re.fullmatch(r"``(\w+)``", cell[1]) for cell in row[:2]]
         if len(row) != len(header) or not all(names):
-            sys.exit(f"cover_hits: row on line {row[0][0] + 1} of {plan} is not a cover point")
+            sys.exit(f"cover_hits: row on line {row[0][0]} of {plan} is not a cover point")
         key = (names[1][1], names[0][1])
         for column, value in ((by_column, hit_by(tests[key])),
                               (hits_column, f"{hits[key]:,}" if hits[key] else "-")):
-            first, last = row[column]
-            lines[first:last + 1] = [f"     - {value}"]
+            first, _, last = row[column]
+            indent = " " * indent_of(lines[first - 1])
+            lines[first - 1:last] = [f"{indent}- {value}"]
         updated += 1
     plan.write_text("\n".join(lines))
     print(f"cover_hits: {updated} rows of {plan} rewritten from {build_dir}")

@@ -94,8 +94,8 @@ def indent_of(text):
     return len(text) - len(text.lstrip(" "))
 
 
-def read_cover_table(path):
-    """Cover points of the test plan's table, as {(checker, label): (line, recorded hits)}"""
+def read_table_rows(path):
+    """Rows of the test plan's cover table, as lists of [first line, text, last line] cells"""
     lines = pathlib.Path(path).read_text().expandtabs(8).split("\n") + [""]
     anchors = [number for number, text in enumerate(lines) if COVER_ANCHOR in text]
     if len(anchors) != 1:
@@ -119,7 +119,7 @@ def read_cover_table(path):
         raise TableError(f"line {start + 1}: expected :header-rows: 1 and a blank line after "
                          f"the options")
 
-    # Split the two-level bullet list into rows of [line, text] cells
+    # Split the two-level bullet list into rows of cells
     rows = []
     bullet = None
     for number in range(number, len(lines)):
@@ -131,19 +131,26 @@ def read_cover_table(path):
             break
         bullet = bullet or column
         if column == bullet and re.match(r"\* -( |$)", text[column:]):
-            rows.append([[number + 1, text[column + 3:].strip()]])
+            rows.append([[number + 1, text[column + 3:].strip(), number + 1]])
         elif column == bullet + 2 and re.match(r"-( |$)", text[column:]) and rows:
-            rows[-1].append([number + 1, text[column + 1:].strip()])
+            rows[-1].append([number + 1, text[column + 1:].strip(), number + 1])
         elif column >= bullet + 4 and rows:
             rows[-1][-1][1] = f"{rows[-1][-1][1]} {text.strip()}".strip()
+            rows[-1][-1][2] = number + 1
         else:
             raise TableError(f"line {number + 1}: not a row, cell or cell continuation: "
                              f"{text.strip()!r}")
     if not rows:
         raise TableError(f"line {start + 1}: the list-table has no rows")
+    return rows
+
+
+def read_cover_table(path):
+    """Cover points of the test plan's table, as {(checker, label): (line, recorded hits)}"""
+    rows = read_table_rows(path)
 
     # Check the cells of every row against the header
-    header = [text for _, text in rows[0]]
+    header = [cell[1] for cell in rows[0]]
     missing = [name for name in COVER_CELLS if name not in header]
     if missing:
         raise TableError(f"line {rows[0][0][0]}: header row lacks column(s) {', '.join(missing)}")
@@ -154,7 +161,7 @@ def read_cover_table(path):
                              f"{len(header)}")
         values = []
         for name, (pattern, form) in COVER_CELLS.items():
-            line, text = row[header.index(name)]
+            line, text, _ = row[header.index(name)]
             match = re.fullmatch(pattern, text)
             if not match:
                 raise TableError(f"line {line}: {name.lower()} cell is not {form}: {text!r}")
